@@ -1,0 +1,11 @@
+// Global control and per-channel configuration from lnt_regs
+interface lnt_cfg_if;
+  import lnt_pkg::*;
+
+  global_ctrl_t ctrl;
+  chan_cfg_t [NUM_CHANNELS-1:0] chan;
+
+  modport source(output ctrl, output chan);
+
+  modport sink(input ctrl, input chan);
+endinterface

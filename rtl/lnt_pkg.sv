@@ -1,0 +1,250 @@
+// Shared widths, register map and field types of the Lenticular-GNSS baseband
+package lnt_pkg;
+
+  // Array sizes
+  localparam int unsigned NUM_CHANNELS = 24;
+  localparam int unsigned NUM_ENGINES = 3;
+  localparam int unsigned NUM_SLOTS = 8;
+  localparam int unsigned ROUND_CYCLES = 10;
+  localparam int unsigned NUM_CORRELATORS = 9;
+  localparam int unsigned NUM_COUNTERS = 16;
+  localparam int unsigned NUM_CODE_ENTRIES = 64;
+  localparam int unsigned NUM_SEC_ENTRIES = 64;
+  localparam int unsigned NUM_PROFILES = 8;
+  localparam int unsigned HIST_BINS = 16;
+
+  // Widths
+  localparam int unsigned CHAN_W = 5;
+  localparam int unsigned SLOT_W = 3;
+  localparam int unsigned ENGINE_W = 2;
+  localparam int unsigned GEN_W = 8;
+  localparam int unsigned SAMPLE_W = 8;
+  localparam int unsigned INDEX_W = 48;
+  localparam int unsigned PHASE_W = 32;
+  localparam int unsigned FREQ_W = 32;
+  localparam int unsigned CYCLES_W = 32;
+  localparam int unsigned FRAC_W = 32;
+  localparam int unsigned TICK_W = 15;
+  localparam int unsigned EPOCH_W = 15;
+  localparam int unsigned ACC_W = 26;
+  localparam int unsigned COUNTER_W = 32;
+  localparam int unsigned CODE_ENTRY_W = 6;
+  localparam int unsigned SEC_ENTRY_W = 6;
+  localparam int unsigned PROFILE_W = 3;
+  localparam int unsigned EPOCHS_W = 5;
+  localparam int unsigned SPACING_W = 5;
+  localparam int unsigned TAG_W = 8;
+
+  // Code and frame constants
+  localparam int unsigned TICKS_B1I = 2046;
+  localparam int unsigned TICKS_B1C = 20460;
+  localparam int unsigned TICKS_HALF_EPOCH = 1023;
+  localparam int unsigned EPOCHS_PER_FRAME = 18000;
+  localparam int unsigned MAX_EPOCHS = 20;
+  localparam int unsigned SPACING_B1I_MAX = 24;
+  localparam int unsigned SPACING_B1C_MAX = 8;
+
+  // Register bus
+  localparam int unsigned REG_ADDR_W = 20;
+  localparam int unsigned REG_DATA_W = 32;
+  localparam int unsigned REG_STRB_W = REG_DATA_W / 8;
+  localparam int unsigned WINDOW_W = 12;
+
+  typedef logic [REG_ADDR_W-1:0] reg_addr_t;
+  typedef logic [REG_DATA_W-1:0] reg_data_t;
+
+  // Unit windows
+  localparam reg_addr_t GLOBAL_BASE = 20'h00000;
+  localparam reg_addr_t SMP_BASE = 20'h01000;
+  localparam reg_addr_t CHCFG_BASE = 20'h02000;
+  localparam reg_addr_t CODE_BASE = 20'h03000;
+  localparam reg_addr_t DUMP_BASE = 20'h04000;
+  localparam reg_addr_t DISC_BASE = 20'h05000;
+  localparam reg_addr_t LOOP_BASE = 20'h06000;
+  localparam reg_addr_t SEQ_BASE = 20'h07000;
+  localparam reg_addr_t MEAS_BASE = 20'h08000;
+  localparam reg_addr_t ACQ_BASE = 20'h09000;
+  localparam reg_addr_t DMA_BASE = 20'h0A000;
+  localparam reg_addr_t NCO_BASE = 20'h10000;
+  localparam reg_addr_t NCO_SIZE = 20'h01800;
+  localparam reg_addr_t CODE_RAM_BASE = 20'h40000;
+  localparam reg_addr_t CODE_RAM_SIZE = 20'h40000;
+  localparam reg_addr_t SEC_RAM_BASE = 20'h80000;
+  localparam reg_addr_t SEC_RAM_SIZE = 20'h04000;
+
+  // Global registers
+  localparam reg_addr_t REG_ID = 20'h000;
+  localparam reg_addr_t REG_VERSION = 20'h004;
+  localparam reg_addr_t REG_CAPS = 20'h008;
+  localparam reg_addr_t REG_CTRL = 20'h010;
+  localparam reg_addr_t REG_STATUS = 20'h014;
+  localparam reg_addr_t REG_SCRATCH = 20'h018;
+  localparam reg_addr_t REG_IRQ_STATUS = 20'h020;
+  localparam reg_addr_t REG_IRQ_ENABLE = 20'h024;
+  localparam reg_addr_t REG_IRQ_PENDING = 20'h028;
+  localparam reg_addr_t REG_COUNTER0 = 20'h100;
+
+  localparam reg_data_t ID_VALUE = 32'h4C4E_5447;
+  localparam reg_data_t VERSION_VALUE = 32'h0001_0000;
+
+  // Sample input registers, offsets in the lnt_smp_in window
+  localparam reg_addr_t SMP_CFG = 20'h000;
+  localparam reg_addr_t SMP_BLANK = 20'h004;
+  localparam reg_addr_t SMP_HIST_CFG = 20'h008;
+  localparam reg_addr_t SMP_HIST_SEQ = 20'h00C;
+  localparam reg_addr_t SMP_DC_EST = 20'h010;
+  localparam reg_addr_t SMP_STATUS = 20'h014;
+  localparam reg_addr_t SMP_INDEX_LO = 20'h018;
+  localparam reg_addr_t SMP_INDEX_HI = 20'h01C;
+  localparam reg_addr_t SMP_TMARK_LO = 20'h020;
+  localparam reg_addr_t SMP_TMARK_HI = 20'h024;
+  localparam reg_addr_t SMP_TMARK_CTRL = 20'h028;
+  localparam reg_addr_t SMP_HIST_BIN0 = 20'h040;
+
+  // Channel configuration registers, offsets in a 32-byte channel block
+  localparam reg_addr_t CH_STRIDE = 20'h020;
+  localparam reg_addr_t CH_MODE = 20'h00;
+  localparam reg_addr_t CH_SPACING = 20'h04;
+  localparam reg_addr_t CH_CODES = 20'h08;
+  localparam reg_addr_t CH_PROFILE = 20'h0C;
+  localparam reg_addr_t CH_TAG = 20'h10;
+
+  // NCO registers, offsets in a 256-byte channel block
+  localparam reg_addr_t NCO_STRIDE = 20'h100;
+  localparam reg_addr_t NCO_STG_B1C_PHASE = 20'h00;
+  localparam reg_addr_t NCO_STG_B1C_FREQ = 20'h04;
+  localparam reg_addr_t NCO_STG_B1I_PHASE = 20'h08;
+  localparam reg_addr_t NCO_STG_B1I_FREQ = 20'h0C;
+  localparam reg_addr_t NCO_STG_CODE_FRAC = 20'h10;
+  localparam reg_addr_t NCO_STG_CODE_TICK = 20'h14;
+  localparam reg_addr_t NCO_STG_CODE_FREQ = 20'h18;
+  localparam reg_addr_t NCO_STG_EPOCH = 20'h1C;
+  localparam reg_addr_t NCO_STG_START_LO = 20'h20;
+  localparam reg_addr_t NCO_STG_START_HI = 20'h24;
+  localparam reg_addr_t NCO_START = 20'h28;
+  localparam reg_addr_t NCO_STATUS = 20'h2C;
+  localparam reg_addr_t NCO_SHD_B1C_FREQ = 20'h40;
+  localparam reg_addr_t NCO_SHD_B1I_FREQ = 20'h44;
+  localparam reg_addr_t NCO_SHD_CODE_FREQ = 20'h48;
+  localparam reg_addr_t NCO_SHD_SLEW_RATE = 20'h4C;
+  localparam reg_addr_t NCO_SHD_SLEW_COUNT = 20'h50;
+  localparam reg_addr_t NCO_SHD_STEP = 20'h54;
+  localparam reg_addr_t NCO_COMMIT = 20'h5C;
+  localparam reg_addr_t NCO_B1C_PHASE = 20'h80;
+  localparam reg_addr_t NCO_B1C_CYCLES = 20'h84;
+  localparam reg_addr_t NCO_B1C_FREQ = 20'h88;
+  localparam reg_addr_t NCO_B1I_PHASE = 20'h8C;
+  localparam reg_addr_t NCO_B1I_CYCLES = 20'h90;
+  localparam reg_addr_t NCO_B1I_FREQ = 20'h94;
+  localparam reg_addr_t NCO_CODE_FRAC = 20'h98;
+  localparam reg_addr_t NCO_CODE_TICK = 20'h9C;
+  localparam reg_addr_t NCO_CODE_FREQ = 20'hA0;
+  localparam reg_addr_t NCO_EPOCH = 20'hA4;
+
+  // Tracking modes
+  typedef enum logic [2:0] {
+    MODE_OFF = 3'd0,
+    MODE_B1I_LEGACY = 3'd1,
+    MODE_B1I_BPSK_LIKE = 3'd2,
+    MODE_B1C_PILOT = 3'd3,
+    MODE_B1C_DATA_PILOT = 3'd4,
+    MODE_JOINT = 3'd5
+  } mode_e;
+
+  // Channel sequencer states
+  typedef enum logic [3:0] {
+    STATE_IDLE = 4'd0,
+    STATE_HANDOFF = 4'd1,
+    STATE_PULL_IN = 4'd2,
+    STATE_PLL_LOCK = 4'd3,
+    STATE_SC_ENABLE = 4'd4,
+    STATE_AMBIGUITY = 4'd5,
+    STATE_COHERENT = 4'd6,
+    STATE_FALLBACK = 4'd7,
+    STATE_REACQ = 4'd8
+  } chan_state_e;
+
+  // Loss and event counters; IRQ status bits 0 to 14 share these numbers
+  typedef enum logic [3:0] {
+    CNT_FIFO_OVERFLOW = 4'd0,
+    CNT_SAMPLE_GAP = 4'd1,
+    CNT_CHIP_UNDERRUN = 4'd2,
+    CNT_PSUM_OVERFLOW = 4'd3,
+    CNT_DUMPQ_OVERFLOW = 4'd4,
+    CNT_LATE_UPDATE = 4'd5,
+    CNT_STALE_DROP = 4'd6,
+    CNT_MEAS_OVERRUN = 4'd7,
+    CNT_RECFIFO_OVERFLOW = 4'd8,
+    CNT_MEAS_RING_FULL = 4'd9,
+    CNT_SYM_RING_FULL = 4'd10,
+    CNT_DMA_RESP_ERR = 4'd11,
+    CNT_BLANKED = 4'd12,
+    CNT_REG_REFUSED = 4'd13,
+    CNT_ACQ_REFUSED = 4'd14,
+    CNT_RESERVED15 = 4'd15
+  } counter_e;
+
+  // Event-only IRQ status bits
+  localparam int unsigned IRQ_HIST_READY = 16;
+  localparam int unsigned IRQ_TIME_MARK = 17;
+  localparam int unsigned IRQ_MEAS_EPOCH = 18;
+  localparam int unsigned IRQ_CHAN_EVENT = 19;
+  localparam int unsigned IRQ_ACQ_DONE = 20;
+  localparam int unsigned IRQ_MEAS_RING_THR = 21;
+  localparam int unsigned IRQ_SYM_RING_THR = 22;
+  localparam int unsigned NUM_IRQ = 23;
+
+  // Counter increments are small counts, since three lanes can report in one cycle
+  localparam int unsigned EVENT_INC_W = 2;
+
+  // Sample after conversion, DC removal and blanking
+  typedef struct packed {
+    logic signed [SAMPLE_W-1:0] i;
+    logic signed [SAMPLE_W-1:0] q;
+    logic [INDEX_W-1:0] index;
+    logic epoch;
+    logic blank;
+    logic gap;
+  } sample_t;
+
+  // Per-channel configuration held by lnt_regs
+  typedef struct packed {
+    mode_e mode;
+    logic [EPOCHS_W-1:0] epochs;
+    logic dump_rec_en;
+    logic sym_en;
+    logic [SPACING_W-1:0] spacing_b1i;
+    logic [SPACING_W-1:0] spacing_b1c;
+    logic [CODE_ENTRY_W-1:0] code_b1i;
+    logic [CODE_ENTRY_W-1:0] code_pilot;
+    logic [CODE_ENTRY_W-1:0] code_data;
+    logic [SEC_ENTRY_W-1:0] code_sec;
+    logic [PROFILE_W-1:0] profile_pullin;
+    logic [PROFILE_W-1:0] profile_lock;
+    logic [PROFILE_W-1:0] profile_coherent;
+    logic [TAG_W-1:0] tag;
+  } chan_cfg_t;
+
+  // Global control bits
+  typedef struct packed {
+    logic dma_en;
+    logic acq_en;
+    logic track_en;
+  } global_ctrl_t;
+
+  // Modes that carry B1I data bits, in which N must divide 20
+  function automatic logic mode_has_b1i_data(mode_e mode);
+    return (mode == MODE_B1I_LEGACY) || (mode == MODE_B1I_BPSK_LIKE) || (mode == MODE_JOINT);
+  endfunction
+
+  function automatic logic mode_has_b1c(mode_e mode);
+    return (mode == MODE_B1I_BPSK_LIKE) || (mode == MODE_B1C_PILOT) ||
+        (mode == MODE_B1C_DATA_PILOT) || (mode == MODE_JOINT);
+  endfunction
+
+  function automatic logic epochs_divide_20(logic [EPOCHS_W-1:0] epochs);
+    return (epochs == 5'd1) || (epochs == 5'd2) || (epochs == 5'd4) || (epochs == 5'd5) ||
+        (epochs == 5'd10) || (epochs == 5'd20);
+  endfunction
+
+endpackage
