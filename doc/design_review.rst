@@ -1,0 +1,226 @@
+=============
+Design review
+=============
+
+Each row is a failing case found when the plan was reviewed (R1 to R21) and in
+a second review of its later rules (S1 to S6), with its fix and the test or run
+that covers it. Tests marked "not built yet" are planned in the test plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 9 33 24
+
+   * - Case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - R1. At a measurement epoch each of the three engines has about 270 bits
+       per channel to latch in each of 8 cycles. Through one 64-bit RAM port
+       the 24 channels would need 13 rounds, so later channels would be latched
+       on later samples and their phases could not match the model.
+     - Serious
+     - Each engine writes the slot's state into its own 8-entry flop latch bank
+       in the slot's cycle, and the banks are copied to the lnt_meas RAM
+       afterwards. An epoch during the copy is counted as an overrun.
+     - Not built yet. Planned: epoch_latch
+   * - R2. Shadow words applied at the next epoch instead of the next dump.
+       With N = 5 the update from the integration ending at epoch 25 took
+       effect at epoch 26, and a code slew there split the next integration's
+       E, P and L across two code alignments.
+     - Serious
+     - Shadows apply at the next dump. The loop filters and the floating-point
+       loop model are designed for the one-integration transport delay, and
+       lateness is measured against the next dump.
+     - Not built yet. Planned: shadow_timing
+   * - R3. A slew of -1 tick made as a phase jump at the epoch sample moves the
+       tick count from 0 + f to 2045 + f. About 20 samples later a second
+       epoch appears with a 20-sample partial sum, and the epoch counter and
+       the NH, secondary and measurement indices run one ahead. The L replica
+       also falls behind the prefetch window without an underrun flag.
+     - Serious
+     - A slew is a signed code-rate offset of at most half the tick rate, held
+       for a counted number of samples from a dump. The code phase stays
+       continuous and only moves forward.
+     - Not built yet. Planned: slew
+   * - R4. The engine writes slot k back L cycles after reading it. With
+       L = 2, slots 6 and 7 are written back in cycles 8 and 9, the cycles
+       first given to host access, so a restart of channel 7 written in
+       cycle 8 was overwritten by the old run's write-back in cycle 9.
+     - Serious
+     - Host and loop access use the two cycles in which the write port is
+       free, and a channel start commits its whole context in one write that
+       replaces the slot's write-back.
+     - Not built yet. Planned: restart_slot, and the formal proof of the slot
+       scheduler
+   * - R5. Channel 5 restarted in the middle of a half-epoch kept up to
+       20,000 old samples in its accumulators under the new generation, and a
+       stale loop write could apply the old satellite's +30 kHz to the new one
+       at -20 kHz. Pending shadows and prefetch contents also survived.
+     - Serious
+     - Shadow writes carry the generation and mismatches are dropped and
+       counted. A start clears pending shadows, refills the three prefetch
+       buffers before the start sample and makes the slot's first sample load
+       its accumulators.
+     - Not built yet. Planned: restart_inflight
+   * - R6. The pilot secondary-code phase is learned while the PLL runs the
+       two-quadrant discriminator, which may hold the carrier half a cycle
+       off. Switching to four-quadrant then reads plus or minus pi and slips
+       half a cycle. A phase write landing mid-integration with a negative
+       secondary chip made the wiped and unwiped halves cancel.
+     - Serious
+     - The secondary phase applies at a dump. lnt_chan_seq checks the sign of
+       the wiped pilot prompt, corrects a negative one with a half-cycle
+       carrier step at a dump, and only then switches discriminators and
+       allows integrations over 10 epochs.
+     - Not built yet. Planned: sec_phase
+   * - R7. With B1C hypotheses half a B1C chip apart, a true delay a quarter
+       chip from both neighbors correlates at 0.25 (a 12 dB loss), a side
+       hypothesis 0.75 chip away reads the same, and the handoff error could
+       reach 1.5 B1I chips. Bins of 500 Hz with 4 ms coherent blocks put a
+       zero of the sinc 250 Hz from a bin center. A 0.66 s search also aged
+       the result by up to 0.21 tick.
+     - Serious
+     - Hypotheses every half tick (a quarter of a B1C chip, 80 passes for
+       B1C), bin spacing at most 1/(2T) and checked by the registers, and a
+       confirmation search on a fresh snapshot before handoff.
+     - Not built yet. Planned: acq_grid
+   * - R8. The B1I acquisition center was given as +14.322 MHz while B1I sits
+       at -14.322 MHz. Mixing moved it to -28.644 MHz, which aliases to
+       +3.356 MHz at 8 Msps, so legacy B1I could not be acquired.
+     - Serious
+     - The center is the signal's baseband frequency, with the sign convention
+       of the tracking NCOs.
+     - Not built yet. Planned: acq_b1i_sign
+   * - R9. A second-order DLL at its top bandwidth of 5 Hz needs about 430 ms
+       to bring a half-tick error below T_s/2, before any time for FLL
+       pull-in, subcarrier lock and ambiguity resolution, so coherent lock in
+       400 epochs was out of reach.
+     - Serious
+     - PULL_IN always makes one code correction from averaged E-L, applied as
+       a slew, and the specification gives an epoch budget per state.
+     - Not built yet. Planned: lock_trials (target 4, 200 seeded trials,
+       misses printed)
+   * - R10. A phase moved anywhere at the epoch sample needs up to 6 reads per
+       channel within the next round, and two channels starting together need
+       12, more than the shared code SRAM port gives, so chips would run out.
+     - Serious
+     - Covered by the fixes of R3 (slews are rate offsets) and R5 (a start
+       fills its buffers before the start sample).
+     - Not built yet. Planned: start_burst
+   * - R11. N = 8 after bit sync gives integrations that straddle the 20 ms
+       B1I bit edge and cancel on a bit flip.
+     - Minor
+     - In modes with B1I data N must divide 20, and another value is refused.
+       Integrations longer than one epoch start only after bit sync.
+     - axil (N = 8 refused in a B1I data mode). Not built yet: bit_edge (bit
+       transition mid-integration before bit sync)
+   * - R12. A host NCO update spread over several registers, with a dump
+       between the writes, ran a new carrier word with the old code word.
+     - Minor
+     - A commit write makes the pending set, and nothing applies before it.
+     - Not built yet. Planned: host_commit
+   * - R13. With c = 0.2 T_s and s = 0.9 T_s, round(-0.7) = -1 gives a
+       combined delay of -0.1 T_s at the start of the frame.
+     - Minor
+     - The combined delay is reduced modulo the 18,000-epoch frame.
+     - Not built yet. Planned: delay_combine (frame wrap and a difference of
+       exactly half a subcarrier chip)
+   * - R14. An E-L spacing of 2 chips puts E and L on the correlation zeros in
+       lock, and the normalized discriminator becomes noise over noise.
+     - Minor
+     - The B1I spacing range is 1/16 to 1.5 chips.
+     - axil (register limits). Not built yet: spacing_ends (tracking at both
+       ends of the range)
+   * - R15. 24 channels that lose lock together meet a 4-entry acquisition
+       queue.
+     - Minor
+     - A pending request bit per channel in lnt_chan_seq holds requests until
+       the queue has room.
+     - Not built yet. Planned: reacq_all
+   * - R16. A secondary-code SRAM of 65,536 bits holds 36 pilot secondary codes,
+       fewer than the 63 PRNs.
+     - Minor
+     - A secondary-code SRAM of 4,096 x 32 in two macros.
+     - Not built yet. Planned: sec_ram_full
+   * - R17. The text called the BPSK(2) peak four times wider than the BOC(1,1)
+       main peak. It is 1.5 times wider.
+     - Minor
+     - Figure corrected. Pull-in on B1I stands.
+     - None needed, a corrected figure
+   * - R18. The text put the loop at 25% busy. 24 records of about 240 cycles
+       per millisecond is about 1.5%.
+     - Minor
+     - Figure corrected.
+     - None needed, a corrected figure
+   * - R19. A running peak plus the best value outside its window lost a value
+       that fell outside the window only after the peak moved, and the ratio
+       read 4.0 instead of 1.33.
+     - Minor
+     - The search keeps a list of peaks with positions and takes the second
+       from it, and the model uses the same rule (refined by S6).
+     - Not built yet. Planned: acq_second_peak
+   * - R20. The worst record burst during an 800-cycle DMA stall is about 430
+       words, close to a 512-entry FIFO.
+     - Minor
+     - Record formats fixed in the specification and a 1,024-entry record
+       FIFO.
+     - Not built yet. Planned: full_load (target 1 run with stalls of up to
+       800 cycles)
+   * - R21. Grid quantization plus search aging gave a handoff error of about
+       0.71 tick, beyond the envelope that pull-in is designed for.
+     - Minor
+     - Covered by the confirmation search of R7, which bounds it to about
+       0.3 tick and 250 Hz.
+     - Not built yet. Planned: acq_confirm, lock_trials
+   * - S1. Near 0 Hz apparent Doppler an 8-phase carrier table lets the B1C
+       carrier settle up to 1/16 cycle off, because the PLL sees no error
+       inside one table step. That biases the subcarrier delay by T_s/8,
+       about 1.3 m.
+     - Serious
+     - A 32-entry table of 3-bit values, addressed with a specified per-channel
+       LFSR dither that spreads over one table step. The model uses the same
+       table and dither.
+     - Not built yet. Planned: zero_doppler (joint mode at 0 Hz apparent B1C
+       Doppler, full loop through the correlators)
+   * - S2. A B1C pilot E-L spacing of 12/16 chip puts E and L at plus and minus
+       3/8 chip, beyond the BOC(1,1) zeros at 1/3 chip. The DLL can then settle
+       0.1875 chip from the peak, about 55 m.
+     - Serious
+     - B1C spacing limited to 1/16 to 1/2 chip, and larger values refused
+       with SLVERR. B1I keeps 1/16 to 1.5 chips.
+     - axil
+   * - S3. A restart stages the new run's prefetch buffers and loop state
+       while the old run still uses them. The old run refills the buffers with
+       satellite A's code, and a queued record of an old integration
+       overwrites B's freshly initialized loop state.
+     - Serious
+     - The start stops the slot and advances the generation, waits until
+       lnt_dump and lnt_loop report nothing in flight for the channel, then
+       initializes their state, fills the prefetch buffers and commits the
+       context at the start sample.
+     - Not built yet. Planned: restart_inflight
+   * - S4. In BPSK-like mode the subcarrier loop is open and the B1I prompt
+       phase is arbitrary. Bit sync on the sign of the prompt fails when the
+       prompt sits near quadrature.
+     - Serious for BPSK-like mode
+     - NH sign changes are taken from Re(P_k conj(P_k-1)) < 0 of consecutive
+       complex prompts, and B1I symbols are delivered as complex sums.
+     - Not built yet. Planned: nh_sync_quadrature
+   * - S5. lnt_nco and lnt_dump could each decide where an integration ends.
+       With N = 7 they drift apart at the 18,000-epoch wrap, because
+       18,000 = 7 x 2571 + 3.
+     - Serious
+     - lnt_nco alone decides, takes a new N only at a dump, and marks the
+       partial sum that closes an integration as last. lnt_dump closes on that
+       flag.
+     - Not built yet. Planned: dump_wrap (N = 7 across the wrap, and N changed
+       while partial sums are queued)
+   * - S6. One strong correlation peak, spread over neighboring hypotheses
+       and Doppler bins, can fill the four-entry peak list and hide the real
+       second peak, so the ratio test passes on a false detection.
+     - Serious
+     - One entry per code-phase neighborhood (plus or minus 3 hypotheses) is
+       kept across all Doppler bins, and a new value replaces the entry of its
+       neighborhood only if larger. The second peak is the largest entry
+       other than the first.
+     - Not built yet. Planned: acq_peak_spread
