@@ -1423,7 +1423,8 @@ commit, and the live registers show the running context. Offsets 0x30 to 0x3C,
      - 0
      - ``[1:0]`` RUN, 0 stopped, 1 starting, 2 running. ``[2]`` START_LATE.
        ``[3]`` SLEWING. ``[8:4]`` PENDING, one bit per shadow field
-       (B1C_FREQ, B1I_FREQ, CODE_FREQ, SLEW, STEP). ``[23:16]`` GEN.
+       (B1C_FREQ in bit 4, then B1I_FREQ, CODE_FREQ, SLEW and STEP in
+       bit 8). ``[23:16]`` GEN.
    * - 0x40
      - NCO_SHD_B1C_FREQ
      - RW
@@ -1459,7 +1460,8 @@ commit, and the live registers show the running context. Offsets 0x30 to 0x3C,
      - NCO_COMMIT
      - WO
      - \-
-     - ``[4:0]`` FIELDS, one bit per shadow field as in PENDING.
+     - ``[4:0]`` FIELDS, one bit per shadow field in the order of PENDING
+       (B1C_FREQ in bit 0, STEP in bit 4).
        ``[15:8]`` GEN, the generation the update is meant for.
    * - 0x80
      - NCO_B1C_PHASE
