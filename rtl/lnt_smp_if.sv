@@ -6,21 +6,9 @@ interface lnt_smp_if;
   logic ready;
   sample_t sample;
 
-  modport source(
-      output valid,
-      input ready,
-      output sample
-  );
+  modport source(output valid, input ready, output sample);
 
-  modport sink(
-      input valid,
-      output ready,
-      input sample
-  );
+  modport sink(input valid, output ready, input sample);
 
-  modport monitor(
-      input valid,
-      input ready,
-      input sample
-  );
+  modport monitor(input valid, input ready, input sample);
 endinterface

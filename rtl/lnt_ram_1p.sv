@@ -1,0 +1,38 @@
+// Single-port RAM with a registered read, shaped like the ASAP7 fakeram7 macros
+module lnt_ram_1p #(
+    parameter int unsigned DEPTH = 256,
+    parameter int unsigned WIDTH = 32
+) (
+    input  logic                     clk,
+    input  logic                     enable,
+    input  logic                     write,
+    input  logic [$clog2(DEPTH)-1:0] addr,
+    input  logic [        WIDTH-1:0] wdata,
+    output logic [        WIDTH-1:0] rdata
+);
+
+  if (DEPTH < 2) begin : g_depth_check
+    $error("lnt_ram_1p needs a depth of at least two");
+  end
+
+  // Array body
+  // Arrays over 4,096 bits are to be tiled from fakeram7 macros here at
+  // synthesis. Until that mapping exists, this model builds as flops at every
+  // size.
+  logic [WIDTH-1:0] array_q[DEPTH];
+
+  // A write returns the old word, and read data goes unknown in a cycle
+  // without enable, as the macro does. A caller that relies on held read data
+  // then fails in four-state simulation instead of on silicon.
+  always_ff @(posedge clk) begin
+    if (enable) begin
+      if (write) begin
+        array_q[addr] <= wdata;
+      end
+      rdata <= array_q[addr];
+    end else begin
+      rdata <= 'x;
+    end
+  end
+
+endmodule

@@ -1,0 +1,43 @@
+// Two-port RAM, one write and one registered read port, shaped like the ASAP7
+// fakeregfile macros; the ports may run on different clocks
+module lnt_ram_1r1w #(
+    parameter int unsigned DEPTH = 128,
+    parameter int unsigned WIDTH = 64
+) (
+    input  logic                     wr_clk,
+    input  logic                     wr_enable,
+    input  logic [$clog2(DEPTH)-1:0] wr_addr,
+    input  logic [        WIDTH-1:0] wr_data,
+    input  logic                     rd_clk,
+    input  logic                     rd_enable,
+    input  logic [$clog2(DEPTH)-1:0] rd_addr,
+    output logic [        WIDTH-1:0] rd_data
+);
+
+  if (DEPTH < 2) begin : g_depth_check
+    $error("lnt_ram_1r1w needs a depth of at least two");
+  end
+
+  // Array body
+  // Arrays over 4,096 bits are to be tiled from fakeregfile macros here at
+  // synthesis. Until that mapping exists, this model builds as flops at every
+  // size.
+  logic [WIDTH-1:0] array_q[DEPTH];
+
+  always_ff @(posedge wr_clk) begin
+    if (wr_enable) begin
+      array_q[wr_addr] <= wr_data;
+    end
+  end
+
+  // Read data goes unknown in a cycle without enable, as the macro's does. A
+  // read of the word being written in the same cycle is undefined.
+  always_ff @(posedge rd_clk) begin
+    if (rd_enable) begin
+      rd_data <= array_q[rd_addr];
+    end else begin
+      rd_data <= 'x;
+    end
+  end
+
+endmodule
