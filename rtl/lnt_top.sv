@@ -1,0 +1,225 @@
+// Lenticular-GNSS B1 tracking baseband, top level
+module lnt_top
+  import lnt_pkg::*;
+#(
+    localparam int unsigned AXI_PROT_W = 3,
+    localparam int unsigned AXI_RESP_W = 2,
+    localparam int unsigned AXI_ID_W = 4,
+    localparam int unsigned AXI_ADDR_W = 40,
+    localparam int unsigned AXI_LEN_W = 8,
+    localparam int unsigned AXI_SIZE_W = 3,
+    localparam int unsigned AXI_BURST_W = 2,
+    localparam int unsigned AXI_CACHE_W = 4,
+    localparam int unsigned AXI_DATA_W = 64,
+    localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8
+) (
+    // Sample domain
+    input  logic                clk_smp,
+    input  logic                rst_smp_n,
+    input  logic [SAMPLE_W-1:0] smp_i,
+    input  logic [SAMPLE_W-1:0] smp_q,
+    input  logic                meas_epoch,
+    output logic                time_mark,
+
+    // Core domain
+    input logic clk_core,
+    input logic rst_core_n,
+
+    // AXI4-Lite slave
+    input  logic                  s_axil_awvalid,
+    output logic                  s_axil_awready,
+    input  logic [REG_ADDR_W-1:0] s_axil_awaddr,
+    input  logic [AXI_PROT_W-1:0] s_axil_awprot,
+    input  logic                  s_axil_wvalid,
+    output logic                  s_axil_wready,
+    input  logic [REG_DATA_W-1:0] s_axil_wdata,
+    input  logic [REG_STRB_W-1:0] s_axil_wstrb,
+    output logic                  s_axil_bvalid,
+    input  logic                  s_axil_bready,
+    output logic [AXI_RESP_W-1:0] s_axil_bresp,
+    input  logic                  s_axil_arvalid,
+    output logic                  s_axil_arready,
+    input  logic [REG_ADDR_W-1:0] s_axil_araddr,
+    input  logic [AXI_PROT_W-1:0] s_axil_arprot,
+    output logic                  s_axil_rvalid,
+    input  logic                  s_axil_rready,
+    output logic [REG_DATA_W-1:0] s_axil_rdata,
+    output logic [AXI_RESP_W-1:0] s_axil_rresp,
+
+    // AXI4 master, write channels
+    // The inputs are unused while the DMA master is tied off.
+    /* verilator lint_off UNUSEDSIGNAL */
+    output logic                   m_axi_awvalid,
+    input  logic                   m_axi_awready,
+    output logic [   AXI_ID_W-1:0] m_axi_awid,
+    output logic [ AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [  AXI_LEN_W-1:0] m_axi_awlen,
+    output logic [ AXI_SIZE_W-1:0] m_axi_awsize,
+    output logic [AXI_BURST_W-1:0] m_axi_awburst,
+    output logic [AXI_CACHE_W-1:0] m_axi_awcache,
+    output logic [ AXI_PROT_W-1:0] m_axi_awprot,
+    output logic                   m_axi_wvalid,
+    input  logic                   m_axi_wready,
+    output logic [ AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [ AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                   m_axi_wlast,
+    input  logic                   m_axi_bvalid,
+    output logic                   m_axi_bready,
+    input  logic [   AXI_ID_W-1:0] m_axi_bid,
+    input  logic [ AXI_RESP_W-1:0] m_axi_bresp,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic irq
+);
+
+  lnt_smp_if smp_stream ();
+  lnt_cfg_if cfg ();
+  lnt_event_if events ();
+
+  lnt_reg_if smp_bus ();
+  lnt_reg_if code_bus ();
+  lnt_reg_if dump_bus ();
+  lnt_reg_if disc_bus ();
+  lnt_reg_if loop_bus ();
+  lnt_reg_if seq_bus ();
+  lnt_reg_if meas_bus ();
+  lnt_reg_if acq_bus ();
+  lnt_reg_if dma_bus ();
+  lnt_reg_if nco_bus ();
+
+  lnt_smp_in u_smp_in (
+      .clk_smp(clk_smp),
+      .rst_smp_n(rst_smp_n),
+      .smp_i(smp_i),
+      .smp_q(smp_q),
+      .meas_epoch(meas_epoch),
+      .time_mark(time_mark),
+      .clk_core(clk_core),
+      .rst_core_n(rst_core_n),
+      .smp(smp_stream),
+      .reg_bus(smp_bus),
+      .events(events)
+  );
+
+  lnt_regs u_regs (
+      .clk_core(clk_core),
+      .rst_core_n(rst_core_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr(s_axil_awaddr),
+      .s_axil_awprot(s_axil_awprot),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_wdata(s_axil_wdata),
+      .s_axil_wstrb(s_axil_wstrb),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bready(s_axil_bready),
+      .s_axil_bresp(s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr(s_axil_araddr),
+      .s_axil_arprot(s_axil_arprot),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .irq(irq),
+      .smp_bus(smp_bus),
+      .code_bus(code_bus),
+      .dump_bus(dump_bus),
+      .disc_bus(disc_bus),
+      .loop_bus(loop_bus),
+      .seq_bus(seq_bus),
+      .meas_bus(meas_bus),
+      .acq_bus(acq_bus),
+      .dma_bus(dma_bus),
+      .nco_bus(nco_bus),
+      .cfg(cfg),
+      .events(events)
+  );
+
+  // Slot scheduler not built yet
+  assign smp_stream.ready = 1'b1;
+
+  // Register windows of units not built yet
+  assign code_bus.req_ready = 1'b1;
+  assign code_bus.rsp_valid = code_bus.req_valid;
+  assign code_bus.rsp_error = 1'b1;
+  assign code_bus.rsp_rdata = '0;
+
+  assign dump_bus.req_ready = 1'b1;
+  assign dump_bus.rsp_valid = dump_bus.req_valid;
+  assign dump_bus.rsp_error = 1'b1;
+  assign dump_bus.rsp_rdata = '0;
+
+  assign disc_bus.req_ready = 1'b1;
+  assign disc_bus.rsp_valid = disc_bus.req_valid;
+  assign disc_bus.rsp_error = 1'b1;
+  assign disc_bus.rsp_rdata = '0;
+
+  assign loop_bus.req_ready = 1'b1;
+  assign loop_bus.rsp_valid = loop_bus.req_valid;
+  assign loop_bus.rsp_error = 1'b1;
+  assign loop_bus.rsp_rdata = '0;
+
+  assign seq_bus.req_ready = 1'b1;
+  assign seq_bus.rsp_valid = seq_bus.req_valid;
+  assign seq_bus.rsp_error = 1'b1;
+  assign seq_bus.rsp_rdata = '0;
+
+  assign meas_bus.req_ready = 1'b1;
+  assign meas_bus.rsp_valid = meas_bus.req_valid;
+  assign meas_bus.rsp_error = 1'b1;
+  assign meas_bus.rsp_rdata = '0;
+
+  assign acq_bus.req_ready = 1'b1;
+  assign acq_bus.rsp_valid = acq_bus.req_valid;
+  assign acq_bus.rsp_error = 1'b1;
+  assign acq_bus.rsp_rdata = '0;
+
+  assign dma_bus.req_ready = 1'b1;
+  assign dma_bus.rsp_valid = dma_bus.req_valid;
+  assign dma_bus.rsp_error = 1'b1;
+  assign dma_bus.rsp_rdata = '0;
+
+  assign nco_bus.req_ready = 1'b1;
+  assign nco_bus.rsp_valid = nco_bus.req_valid;
+  assign nco_bus.rsp_error = 1'b1;
+  assign nco_bus.rsp_rdata = '0;
+
+  // Events of units not built yet
+  assign events.chip_underrun = '0;
+  assign events.psum_overflow = '0;
+  assign events.dumpq_overflow = '0;
+  assign events.stale_drop_dump = '0;
+  assign events.late_update = '0;
+  assign events.stale_drop_nco = '0;
+  assign events.stale_drop_loop = '0;
+  assign events.meas_overrun = '0;
+  assign events.meas_epoch = 1'b0;
+  assign events.recfifo_overflow = '0;
+  assign events.meas_ring_full = '0;
+  assign events.sym_ring_full = '0;
+  assign events.dma_resp_err = '0;
+  assign events.meas_ring_thr = 1'b0;
+  assign events.sym_ring_thr = 1'b0;
+  assign events.acq_refused = '0;
+  assign events.acq_done = 1'b0;
+  assign events.chan_event = 1'b0;
+
+  // DMA master not built yet
+  assign m_axi_awvalid = 1'b0;
+  assign m_axi_awid = '0;
+  assign m_axi_awaddr = '0;
+  assign m_axi_awlen = '0;
+  assign m_axi_awsize = '0;
+  assign m_axi_awburst = '0;
+  assign m_axi_awcache = '0;
+  assign m_axi_awprot = '0;
+  assign m_axi_wvalid = 1'b0;
+  assign m_axi_wdata = '0;
+  assign m_axi_wstrb = '0;
+  assign m_axi_wlast = 1'b0;
+  assign m_axi_bready = 1'b1;
+
+endmodule
