@@ -232,6 +232,160 @@ package lnt_pkg;
     logic track_en;
   } global_ctrl_t;
 
+  // Correlator order in partial sums and dumps
+  typedef enum logic [3:0] {
+    CORR_B1I_E = 4'd0,
+    CORR_B1I_P = 4'd1,
+    CORR_B1I_L = 4'd2,
+    CORR_PILOT_P = 4'd3,
+    CORR_PILOT_E = 4'd4,
+    CORR_PILOT_L = 4'd5,
+    CORR_BOC6_P = 4'd6,
+    CORR_DATA_P = 4'd7,
+    CORR_NOISE = 4'd8
+  } corr_e;
+
+  localparam int unsigned B1I_CHIP_W = 11;
+  localparam int unsigned B1C_CHIP_W = 14;
+  localparam int unsigned CARRIER_IDX_W = 5;
+
+  // Replica chips looked up by lnt_code_mem; a set bit is a chip of -1
+  typedef struct packed {
+    logic b1i_e;
+    logic b1i_p;
+    logic b1i_l;
+    logic pilot_e;
+    logic pilot_p;
+    logic pilot_l;
+    logic data_p;
+    logic b1i_active;
+    logic pilot_active;
+    logic data_active;
+    logic underrun;
+  } chips_t;
+
+  localparam int unsigned NH_OFFSET_W = 5;
+  localparam int unsigned SEC_OFFSET_W = 11;
+
+  // Secondary-code phases in force for a partial sum, applied by lnt_nco at dumps
+  typedef struct packed {
+    logic nh_valid;
+    logic [NH_OFFSET_W-1:0] nh_offset;
+    logic sec_valid;
+    logic [SEC_OFFSET_W-1:0] sec_offset;
+  } wipe_t;
+
+  // One slot of one round, from lnt_nco through lnt_code_mem to lnt_corr
+  typedef struct packed {
+    logic [CHAN_W-1:0] channel;
+    logic [SLOT_W-1:0] slot;
+    logic [GEN_W-1:0] gen;
+    mode_e mode;
+    logic active;
+    logic load;
+    logic push;
+    logic push_last;
+    logic push_half;
+    logic [EPOCH_W-1:0] push_epoch;
+    wipe_t push_wipe;
+    logic signed [SAMPLE_W-1:0] i;
+    logic signed [SAMPLE_W-1:0] q;
+    logic [CARRIER_IDX_W-1:0] b1c_carrier;
+    logic [CARRIER_IDX_W-1:0] b1i_carrier;
+    logic [B1I_CHIP_W-1:0] b1i_chip_e;
+    logic [B1I_CHIP_W-1:0] b1i_chip_p;
+    logic [B1I_CHIP_W-1:0] b1i_chip_l;
+    logic [B1C_CHIP_W-1:0] b1c_chip_e;
+    logic [B1C_CHIP_W-1:0] b1c_chip_p;
+    logic [B1C_CHIP_W-1:0] b1c_chip_l;
+    logic boc_e;
+    logic boc_p;
+    logic boc_l;
+    logic boc6_p;
+    logic prbs;
+    chips_t chips;
+  } slot_t;
+
+  typedef logic signed [ACC_W-1:0] acc_t;
+
+  // Half-epoch partial sums of one channel, from lnt_corr to lnt_dump
+  typedef struct packed {
+    logic [CHAN_W-1:0] channel;
+    logic [GEN_W-1:0] gen;
+    logic [EPOCH_W-1:0] epoch;
+    logic half;
+    logic last;
+    logic underrun;
+    wipe_t wipe;
+    acc_t [NUM_CORRELATORS-1:0] sum_i;
+    acc_t [NUM_CORRELATORS-1:0] sum_q;
+  } psum_t;
+
+  localparam int unsigned INTG_W = 32;
+  localparam int unsigned FLL_W = 64;
+
+  typedef logic signed [INTG_W-1:0] intg_sum_t;
+
+  // Symbol sums from lnt_dump
+  typedef struct packed {
+    logic [CHAN_W-1:0] channel;
+    logic [GEN_W-1:0] gen;
+    logic [EPOCH_W-1:0] epoch;
+    logic kind;
+    logic [TAG_W-1:0] tag;
+    intg_sum_t sum_i;
+    intg_sum_t sum_q;
+  } sym_t;
+
+  // Completed integration from lnt_dump to lnt_disc
+  typedef struct packed {
+    logic [CHAN_W-1:0] channel;
+    logic [GEN_W-1:0] gen;
+    logic [EPOCH_W-1:0] epoch;
+    logic [EPOCHS_W-1:0] epochs;
+    logic first;
+    logic underrun;
+    logic lost;
+    intg_sum_t [NUM_CORRELATORS-1:0] sum_i;
+    intg_sum_t [NUM_CORRELATORS-1:0] sum_q;
+    logic signed [FLL_W-1:0] fll_cross;
+    logic signed [FLL_W-1:0] fll_dot;
+  } intg_t;
+
+  // Shadow register fields written by lnt_loop
+  typedef enum logic [2:0] {
+    SHADOW_B1C_FREQ = 3'd0,
+    SHADOW_B1I_FREQ = 3'd1,
+    SHADOW_CODE_FREQ = 3'd2,
+    SHADOW_SLEW_RATE = 3'd3,
+    SHADOW_SLEW_COUNT = 3'd4,
+    SHADOW_STEP = 3'd5,
+    SHADOW_COMMIT = 3'd7
+  } shadow_field_e;
+
+  typedef struct packed {
+    logic [CHAN_W-1:0] channel;
+    logic [GEN_W-1:0] gen;
+    shadow_field_e field;
+    logic [31:0] data;
+  } shadow_wr_t;
+
+  // NCO state latched at a measurement epoch, one entry per slot
+  typedef struct packed {
+    logic active;
+    logic [GEN_W-1:0] gen;
+    logic [PHASE_W-1:0] b1c_phase;
+    logic [CYCLES_W-1:0] b1c_cycles;
+    logic [FREQ_W-1:0] b1c_freq;
+    logic [PHASE_W-1:0] b1i_phase;
+    logic [CYCLES_W-1:0] b1i_cycles;
+    logic [FREQ_W-1:0] b1i_freq;
+    logic [FRAC_W-1:0] code_frac;
+    logic [TICK_W-1:0] code_tick;
+    logic [FREQ_W-1:0] code_freq;
+    logic [EPOCH_W-1:0] epoch;
+  } latch_t;
+
   // Modes that carry B1I data bits, in which N must divide 20
   function automatic logic mode_has_b1i_data(mode_e mode);
     return (mode == MODE_B1I_LEGACY) || (mode == MODE_B1I_BPSK_LIKE) || (mode == MODE_JOINT);
