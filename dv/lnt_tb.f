@@ -1,0 +1,1 @@
+dv/tb/lnt_tb.sv
