@@ -1,0 +1,41 @@
+# Team tool command lines, included by the top Makefile
+
+SIM_NAME := poppy
+SYNTH_NAME := gatesyn
+SIM_VERSION = poppy --version
+SYNTH_VERSION = gatesyn --version
+PNR_VERSION = laypnr --version
+EQUIV_VERSION = eqcheck --version
+
+# Simulator: compile and run in one step
+#   $(call sim_run,SOURCES,TOP,SEED,STATUS_FILE,EXTRA_WORDS)
+# SOURCES holds -f lists and SystemVerilog files.
+sim_run = poppy sim $(1) --top $(2) --seed $(3) --status $(4) --status-ended $(5)
+
+# Elaboration alone, to tell a build error from a failing test
+sim_elab = poppy elab $(1) --top $(2)
+
+# DPI-C shared library, named without its .so
+sim_dpi_lib = -sv_lib $(basename $(1))
+
+# Time unit of every design element that sets none
+sim_timescale = --timescale $(1)
+
+# Random start state of every register in the instances of module $(2)
+sim_random_init = --two-state=random:$(1) --two-state-module $(2)
+
+# A run counts as clean when it reported no error and ended on $$finish.
+# The status file has the error count on line 1 and the way the run ended
+# on line 2.
+sim_clean = test "$$(sed -n 1p $(1))" = "ran 0" && sed -n 2p $(1) | grep -q '^finish '
+
+# Synthesis lint: latches, combinational loops, undriven and multiply
+# driven nets are refused. The run record is JSON.
+#   $(call synth_lint,TOP,FILE_LIST,RECORD)
+synth_lint = gatesyn --run-record $(3) lint --top $(1) --rules chip --no-latches -f $(2)
+
+# Exit 0 only for a complete record that says pass
+synth_lint_clean = python3 -c 'import json, sys; r = json.load(open(sys.argv[1])); \
+  print("synthesis lint:", r["end"], r["counts"]["errors"], "errors", r["counts"]["warnings"], "warnings"); \
+  [print("  " + x["code"] + " " + x["detail"]) for x in r["reasons"]]; \
+  sys.exit(0 if r["end"] == "pass" and r["exit_code"] == 0 else 1)' $(1)
