@@ -23,7 +23,8 @@ module lnt_reg_chcfg
     output chan_cfg_t [NUM_CHANNELS-1:0] chan
 );
 
-  localparam int unsigned CHAN_FIELD_W = WINDOW_W - $clog2(CH_STRIDE);
+  localparam int unsigned CH_STRIDE_W = $clog2(CH_STRIDE);
+  localparam int unsigned CHAN_FIELD_W = WINDOW_W - CH_STRIDE_W;
 
   // Field positions
   localparam int unsigned MODE_LSB = 0;

@@ -106,8 +106,8 @@ module lnt_regs
   localparam int unsigned STATUS_SMP_FLUSHING = 1;
   localparam int unsigned GLOBAL_CTRL_W = $bits(global_ctrl_t);
 
-  localparam reg_data_t CAPS_VALUE = REG_DATA_W'(NUM_CHANNELS) |
-      (REG_DATA_W'(NUM_ENGINES) << CAPS_ENGINES_LSB) | (REG_DATA_W'(NUM_SLOTS) << CAPS_SLOTS_LSB);
+  localparam reg_data_t CAPS_VALUE = reg_data_t'(NUM_CHANNELS |
+      (NUM_ENGINES << CAPS_ENGINES_LSB) | (NUM_SLOTS << CAPS_SLOTS_LSB));
 
   // IRQ status bits that exist: counters 0 to 14 and the events
   localparam logic [NUM_IRQ-1:0] IRQ_COUNTER_MASK = NUM_IRQ'((1 << CNT_RESERVED15) - 1);
@@ -557,13 +557,13 @@ module lnt_regs
 
   // Counters
   for (genvar n = 0; n < NUM_COUNTERS; n++) begin : g_counter
-    if (n == CNT_RESERVED15) begin : g_reserved
+    if (n == 15) begin : g_reserved
       assign counter_value[n] = '0;
     end else begin : g_count
       logic clear;
 
       assign clear = local_write && (req_local == LOCAL_COUNTER) &&
-          (req_counter == COUNTER_IDX_W'(n));
+          (req_counter == COUNTER_IDX_W'(unsigned'(n)));
 
       lnt_reg_counter #(
           .WIDTH(COUNTER_W),

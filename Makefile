@@ -1,0 +1,247 @@
+# Lenticular-GNSS baseband: lint, tests, elaboration and mutants
+
+include tools/tools.mk
+
+BUILD ?= build
+SEED ?= 1
+RANDOM_INIT_SEED ?= 5
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 600
+PYTHON ?= python3 -B
+CXX := g++
+
+TOP := lnt_top
+TB_TOP := lnt_tb
+RTL_F := rtl/lnt.f
+CHK_F := rtl/chk/lnt_chk.f
+TB_F := dv/lnt_tb.f
+TEST_LIST := dv/tb/tests.txt
+KNOWN_ISSUES := dv/known_issues.txt
+TESTS = $(shell sed -e 's/#.*//' $(TEST_LIST) 2>/dev/null)
+
+# Units whose mutants run in CI
+MUTANT_UNITS := lnt_smp_in lnt_regs
+MUTANT_TIMEOUT ?= 300
+
+VERILATOR := verilator
+SLANG := slang
+
+# C++ model and the C++ half of the testbench
+MODEL_TESTS = $(sort $(wildcard dv/model/test_*.cpp))
+MODEL_SRC = $(sort $(filter-out dv/model/test_%,$(wildcard dv/model/*.cpp)))
+TB_CPP = $(sort $(wildcard dv/tb/*.cpp))
+SVDPI_INCLUDE := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
+C_INCLUDE := include dv/model dv/tb
+CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -ffp-contract=off -fPIC
+
+# The simulator loads the C++ side as one shared library, built once for all
+# tests. The mutant runs point DPI_BUILD at a library built beforehand.
+DPI_BUILD ?= $(BUILD)/dpi
+DPI_OBJ = $(patsubst %.cpp,$(DPI_BUILD)/%.o,$(MODEL_SRC) $(TB_CPP))
+DPI_LIB = $(DPI_BUILD)/liblnt_tb.so
+MODEL_TEST_BINS = $(patsubst dv/model/%.cpp,$(DPI_BUILD)/%,$(MODEL_TESTS))
+SIM_RTL = -f $(RTL_F) -f $(CHK_F) -f $(TB_F)
+
+# The testbench sets its own time unit and the RTL sets none.
+TIMESCALE := 1ps/1ps
+SIM_ARGS = $(SIM_RTL) $(call sim_dpi_lib,$(DPI_LIB)) $(call sim_timescale,$(TIMESCALE))
+RANDOM_INIT_ARGS = $(call sim_random_init,$(RANDOM_INIT_SEED),$(TOP))
+
+# Verilator simulation build
+VL_DIR := $(BUILD)/verilator
+VL_BIN := $(VL_DIR)/V$(TB_TOP)
+VL_CFLAGS := -std=c++17 -O1 -ffp-contract=off $(addprefix -I,$(abspath $(C_INCLUDE)))
+VL_FLAGS := --binary --timing --assert --x-initial unique --timescale $(TIMESCALE) \
+  -Wno-fatal -j $(JOBS) --top-module $(TB_TOP) -Mdir $(VL_DIR) -CFLAGS "$(VL_CFLAGS)" \
+  lint/verilator.vlt
+
+# Per-run results, one line each
+TEST_RESULTS = $(if $(MODEL_TESTS),$(MODEL_TESTS:dv/model/%.cpp=$(BUILD)/test/model/%.result),\
+  $(BUILD)/test/model/none.result) \
+  $(if $(strip $(TESTS)),$(TESTS:%=$(BUILD)/test/sim/%.result) \
+  $(TESTS:%=$(BUILD)/test/verilator/%.result),$(BUILD)/test/list.result)
+
+# The testbench prints this line at the end of a passing test
+tb_passed = grep -q 'PASS: test $(1),' $(2)
+
+# Result line from the shell variables ok and why
+#   $(call verdict,SIMULATOR,TEST)
+verdict = if [ "$$ok" = 1 ]; then \
+    if grep -qs '^$(2)[[:space:]]' $(KNOWN_ISSUES); then \
+      echo "PASS  $(1) $(2) (listed as a known issue)"; \
+    else echo "PASS  $(1) $(2)"; fi; \
+  elif grep -qs '^$(2)[[:space:]]' $(KNOWN_ISSUES); then \
+    echo "KNOWN $(1) $(2) $$why"; \
+  else echo "FAIL  $(1) $(2) $$why"; fi
+
+# Exit code, time-out and log to ok and why
+#   $(call outcome,LOG)
+outcome = ok=0; \
+  if [ $$rc = 124 ]; then why="(time-out after $(TEST_TIMEOUT) s)"; \
+  elif [ $$rc != 0 ]; then why="(exit $$rc, see $(1))"; \
+  else ok=1; fi
+
+.PHONY: all lint lint-rtl lint-sim test test-results elab mutants mutants-draw \
+  dpi-lib model-tests sim-elab sim-one tool-names tool-versions clean FORCE
+
+all: lint test elab
+
+# Lint
+
+lint: lint-rtl lint-sim
+
+lint-rtl:
+	$(VERILATOR) --lint-only -Wall lint/verilator.vlt -f $(RTL_F) --top-module $(TOP)
+	$(SLANG) -f lint/slang.f -f $(RTL_F) --top $(TOP)
+
+lint-sim:
+	$(VERILATOR) --lint-only -Wall --timing --timescale $(TIMESCALE) lint/verilator.vlt \
+	  $(SIM_RTL) --top-module $(TB_TOP)
+	$(SLANG) -f lint/slang.f --timescale $(TIMESCALE) $(SIM_RTL) --top $(TB_TOP)
+
+# Tests
+
+test:
+	@rm -rf $(BUILD)/test
+	@$(MAKE) --no-print-directory -j $(JOBS) test-results
+	@echo
+	@cat $(TEST_RESULTS)
+	@awk '$$1 == "PASS" { p++ } $$1 == "FAIL" { f++ } $$1 == "KNOWN" { k++ } \
+	  END { if (k) print k " known"; print p + 0 " passed, " f + 0 " failed"; exit (f > 0) }' \
+	  $(TEST_RESULTS)
+
+# The Verilator build is the longest step, so it is started first.
+test-results: $(VL_DIR)/build.ok $(TEST_RESULTS)
+
+$(BUILD)/test/list.result:
+	@mkdir -p $(@D)
+	@echo "FAIL  list $(TEST_LIST) (missing or empty)" > $@
+
+$(BUILD)/test/model/none.result:
+	@mkdir -p $(@D)
+	@echo "FAIL  model dv/model/test_*.cpp (no model self-test)" > $@
+
+# C++ objects and the two things linked from them
+
+$(DPI_BUILD)/%.o: %.cpp
+	@mkdir -p $(@D)
+	$(CXX) $(CXXFLAGS) -MMD -MP $(addprefix -I,$(C_INCLUDE) $(SVDPI_INCLUDE)) -c $< -o $@
+
+$(DPI_LIB): $(DPI_OBJ)
+	$(CXX) -shared -o $@ $^
+
+$(DPI_BUILD)/test_%: $(DPI_BUILD)/dv/model/test_%.o $(filter $(DPI_BUILD)/dv/model/%,$(DPI_OBJ))
+	$(CXX) -o $@ $^
+
+-include $(wildcard $(DPI_BUILD)/dv/*/*.d)
+
+dpi-lib: $(DPI_LIB)
+
+model-tests: $(MODEL_TEST_BINS)
+
+# A failed build is not a make error here, so that every test still reports.
+# The stamp stays in place while the build is good, because mutant runs read
+# it in parallel.
+$(DPI_BUILD)/%.ok: FORCE
+	@mkdir -p $(DPI_BUILD)
+	@echo "c++: $*"
+	@if $(MAKE) --no-print-directory $* > $(DPI_BUILD)/$*.log 2>&1; \
+	  then touch $@; else rm -f $@; fi
+
+$(BUILD)/test/model/%.result: $(DPI_BUILD)/model-tests.ok
+	@mkdir -p $(@D)
+	@rc=0; ok=0; why="(build error, see $(DPI_BUILD)/model-tests.log)"; \
+	if [ -f $< ]; then \
+	  timeout $(TEST_TIMEOUT) $(DPI_BUILD)/$* > $(@:.result=.log) 2>&1 || rc=$$?; \
+	  echo "model $* ($$(tail -n 1 $(@:.result=.log)))"; \
+	  $(call outcome,$(@:.result=.log)); \
+	fi; \
+	$(call verdict,model,$*) > $@
+
+$(BUILD)/test/sim/%.result: $(DPI_BUILD)/dpi-lib.ok FORCE
+	@mkdir -p $(@D)
+	@rm -f $(@:.result=.status)
+	@echo "simulator: $*"
+	@rc=0; ok=0; why="(build error, see $(DPI_BUILD)/dpi-lib.log)"; \
+	if [ -f $< ]; then \
+	  timeout $(TEST_TIMEOUT) \
+	    $(call sim_run,$(SIM_ARGS),$(TB_TOP),$(SEED),$(@:.result=.status),\
+	    +test=$* +seed=$(SEED) $(if $(filter random_init,$*),$(RANDOM_INIT_ARGS))) \
+	    > $(@:.result=.log) 2>&1 || rc=$$?; \
+	  $(call outcome,$(@:.result=.log)); \
+	  if [ $$ok = 1 ] && ! { $(call sim_clean,$(@:.result=.status)) && \
+	      $(call tb_passed,$*,$(@:.result=.log)); }; then \
+	    ok=0; why="(no clean finish, see $(@:.result=.log))"; fi; \
+	fi; \
+	$(call verdict,sim,$*) > $@
+
+$(VL_DIR)/build.ok: FORCE
+	@mkdir -p $(VL_DIR)
+	@echo "verilator: build"
+	@if $(VERILATOR) $(VL_FLAGS) $(SIM_RTL) $(abspath $(MODEL_SRC) $(TB_CPP)) \
+	    > $(VL_DIR)/build.log 2>&1; then touch $@; else rm -f $@; fi
+
+# Verilator prints "Verilog $finish" when the testbench calls it, and
+# nothing of the kind when the run merely runs out of events.
+$(BUILD)/test/verilator/%.result: $(VL_DIR)/build.ok
+	@mkdir -p $(@D)
+	@echo "verilator: $*"
+	@rc=0; ok=0; why="(build error, see $(VL_DIR)/build.log)"; \
+	if [ -f $< ]; then \
+	  timeout $(TEST_TIMEOUT) $(VL_BIN) +test=$* +seed=$(SEED) \
+	    $(if $(filter random_init,$*),+verilator+rand+reset+2 +verilator+seed+$(RANDOM_INIT_SEED)) \
+	    > $(@:.result=.log) 2>&1 || rc=$$?; \
+	  $(call outcome,$(@:.result=.log)); \
+	  if [ $$ok = 1 ] && ! { grep -q 'Verilog \$$finish' $(@:.result=.log) && \
+	      $(call tb_passed,$*,$(@:.result=.log)); }; then \
+	    ok=0; why="(no clean finish, see $(@:.result=.log))"; fi; \
+	fi; \
+	$(call verdict,verilator,$*) > $@
+
+# Synthesis lint of the shipped RTL
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@rm -f $(BUILD)/elab/record.json
+	@rc=0; $(call synth_lint,$(TOP),$(RTL_F),$(BUILD)/elab/record.json) \
+	  > $(BUILD)/elab/lint.log 2>&1 || rc=$$?; \
+	cat $(BUILD)/elab/lint.log; \
+	if [ ! -s $(BUILD)/elab/record.json ]; then \
+	  echo "FAIL  elab: no result record (exit $$rc)"; exit 1; fi; \
+	if $(call synth_lint_clean,$(BUILD)/elab/record.json) && [ $$rc = 0 ]; then \
+	  echo "PASS  elab $(TOP)"; \
+	else echo "FAIL  elab $(TOP) (exit $$rc)"; exit 1; fi
+
+# Mutants
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $(JOBS) \
+	  --timeout $(MUTANT_TIMEOUT) --build $(BUILD)/mutants
+
+mutants-draw:
+	$(PYTHON) dv/mutants/draw.py --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants-draw
+
+# One test on the simulator, as the mutant runs use it
+
+sim-elab:
+	$(call sim_elab,$(SIM_RTL) $(call sim_timescale,$(TIMESCALE)),$(TB_TOP))
+
+sim-one: $(BUILD)/test/sim/$(TEST).result
+	@cat $<
+	@grep -q '^PASS' $<
+
+tool-names:
+	@echo $(SIM_NAME) $(SYNTH_NAME)
+
+tool-versions:
+	@$(SIM_VERSION)
+	@$(SYNTH_VERSION)
+	@$(PNR_VERSION)
+	@$(EQUIV_VERSION)
+	@$(VERILATOR) --version
+	@$(SLANG) --version
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:
