@@ -1888,7 +1888,11 @@ Each integration sum is the 32-bit signed sum (wrapping) of the wiped partial
 sums of one correlator over the integration. A partial sum of another
 generation is dropped and counted (STALE_DROP). If a partial sum is lost at a
 full partial-sum FIFO, the integration is flagged, and if the lost one carried
-the last bit, the integration runs on into the next one.
+the last bit, the integration runs on into the next one. Each engine's FIFO
+holds 8 partial sums, and a sum is lost when the FIFO holds 8 in the cycle it
+arrives, even if one leaves in that cycle. The flag is carried by the channel's
+next partial sum that enters the FIFO, so the integration that contains that
+sum is the one flagged LOST.
 
 FLL half-sums
 -------------

@@ -298,6 +298,7 @@ package lnt_pkg;
     logic [B1C_CHIP_W-1:0] b1c_chip_e;
     logic [B1C_CHIP_W-1:0] b1c_chip_p;
     logic [B1C_CHIP_W-1:0] b1c_chip_l;
+    // replica sign bits, set for -1 as in chips_t
     logic boc_e;
     logic boc_p;
     logic boc_l;
@@ -316,6 +317,7 @@ package lnt_pkg;
     logic half;
     logic last;
     logic underrun;
+    logic lost;
     wipe_t wipe;
     acc_t [NUM_CORRELATORS-1:0] sum_i;
     acc_t [NUM_CORRELATORS-1:0] sum_q;
