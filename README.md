@@ -47,7 +47,7 @@ system memory.
 |---|---|
 | `rtl/` | the RTL, with `rtl/lnt.f` (synthesizable list) and `rtl/chk/` (bound assertion checkers, `rtl/chk/lnt_chk.f`) |
 | `include/lnt_regs.h` | register header for software, used by the testbench |
-| `dv/model/` | C++ transaction-level model: seeded codes, composite B1 synthesizer, front-end quantizer, sample-path model |
+| `dv/model/` | C++ transaction-level model: seeded codes, composite B1 synthesizer, front-end quantizer, sample-path model, and the bit-exact integer model of the correlator path (NCOs, replicas, correlators, integration, symbols, epoch latch) |
 | `dv/tb/` | top-level testbench (thin SystemVerilog driver, C++ test sequencing over DPI-C), test list `dv/tb/tests.txt` |
 | `dv/mutants/` | the mutant table (deliberate test bugs) and its draw and run scripts |
 | `doc/` | specification, architecture, design review table, test plan |
