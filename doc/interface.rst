@@ -1750,8 +1750,14 @@ sin(2 pi (k + 1/2) / 32))``:
      - 0, 1, 1, 2, 2, 3, 3, 3
      - -3, -3, -3, -2, -2, -1, -1, 0
 
-The dither spreads the table's phase error over one table step (2^27), so that a
-carrier parked near 0 Hz apparent Doppler does not settle on a biased phase. D
+The dither spreads the table's phase error over one table step (2^27). Without
+it, a carrier parked near 0 Hz apparent Doppler can settle up to 1/16 cycle off,
+because the 8-phase equivalent of the table pulls the loop to a table edge. With
+it, the model still shows a residual bias of up to about 0.03 cycle, because
+the three-level values only interpolate between neighbouring entries. The
+dither also rotates every wipe-off by half a table step (1/64 cycle) on
+average. That rotation is common to both carriers, so it cancels in the
+subcarrier delay and only offsets the absolute carrier phases. D
 is loaded at the channel's start with ``0xACE1 xor (c << 8)``, the start sample
 uses that value, and D steps after each sample as shown above. The B1C wipe-off
 uses k_C and feeds the pilot, BOC(6,1) and data correlators. The B1I wipe-off
