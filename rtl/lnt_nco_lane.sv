@@ -1,0 +1,455 @@
+// One NCO lane, serving the eight slots of one correlator engine. The context
+// of slot s is read in cycle s of the round, advanced by one sample over three
+// pipeline stages and written back in cycle s+3, so the write port is free in
+// cycles 1 and 2 and the read port in cycles 8 and 9. Stage 1 also decides the
+// dump, reads the slot's pending shadow there and sends the slot record on.
+module lnt_nco_lane
+  import lnt_pkg::*;
+  import lnt_nco_pkg::*;
+#(
+    parameter int unsigned ENGINE = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Schedule
+    input logic                       rd_valid,
+    input logic        [  SLOT_W-1:0] rd_slot,
+    input logic signed [SAMPLE_W-1:0] sample_i,
+    input logic signed [SAMPLE_W-1:0] sample_q,
+    input logic        [ INDEX_W-1:0] sample_index,
+    input logic                       round_latch,
+
+    // Run state of the lane's channels
+    input  logic [NUM_SLOTS-1:0][  GEN_W-1:0] gen,
+    input  logic [NUM_SLOTS-1:0]              running,
+    input  logic [NUM_SLOTS-1:0]              armed,
+    input  logic [NUM_SLOTS-1:0][INDEX_W-1:0] start_index,
+    output logic                              started_valid,
+    output logic [   SLOT_W-1:0]              started_slot,
+
+    // Taken at a dump, or at the start sample for the phases
+    input  logic    [NUM_SLOTS-1:0][EPOCHS_W-1:0] epochs,
+    input  logic    [NUM_SLOTS-1:0]               single_epoch,
+    input  logic    [NUM_SLOTS-1:0]               pilot_confirmed,
+    input  wipe_t   [NUM_SLOTS-1:0]               phase,
+    input  shadow_t [NUM_SLOTS-1:0]               pending,
+    input  fields_t [NUM_SLOTS-1:0]               pending_fields,
+    output logic                                  dump_valid,
+    output logic    [   SLOT_W-1:0]               dump_slot,
+    output logic    [  EPOCH_W-1:0]               dump_epoch,
+
+    // Host port of the context array, served in free cycles
+    input  logic                  host_rd_en,
+    input  logic     [SLOT_W-1:0] host_rd_slot,
+    output logic                  host_rd_grant,
+    output context_t              host_rd_data,
+    input  logic                  host_wr_en,
+    input  logic     [SLOT_W-1:0] host_wr_slot,
+    input  context_t              host_wr_data,
+    output logic                  host_wr_grant,
+
+    // Write-back
+    output logic              wb_write,
+    output logic [SLOT_W-1:0] wb_slot,
+    output logic              wb_slewing,
+
+    // Epoch latch bank
+    output logic                latch_valid,
+    output logic   [SLOT_W-1:0] latch_slot,
+    output latch_t              latch_data,
+
+    // Slot record
+    output logic  slot_valid,
+    output slot_t slot_record
+);
+
+  localparam logic [CHAN_W-1:0] FIRST_CHANNEL = CHAN_W'(ENGINE * NUM_SLOTS);
+  localparam int unsigned CARRIER_SUM_W = PHASE_W - DITHER_SHIFT;
+  localparam int unsigned CARRIER_LOW_W = CARRIER_SUM_W - CARRIER_IDX_W;
+  localparam int unsigned B1I_OFFSET_W = FRAC_W - SPACING_B1I_LSB;
+  localparam int unsigned B1C_OFFSET_W = FRAC_W - SPACING_B1C_LSB;
+  localparam int unsigned BOC6_W = FRAC_W + 3;
+
+  // Context array
+  context_t context_q[NUM_SLOTS];
+  logic [SLOT_W-1:0] read_slot;
+  context_t read_data;
+
+  // Stage 1, the context as read
+  logic s1_valid_q;
+  context_t s1_q;
+  logic [SLOT_W-1:0] s1_slot_q;
+  logic [GEN_W-1:0] s1_gen_q;
+  logic s1_running_q;
+  logic s1_start_q;
+  logic s1_latch_q;
+
+  logic s1_alive;
+  logic [FRAC_W:0] frac_sum;
+  logic code_carry;
+  logic half_end;
+  logic epoch_end;
+  logic dump;
+  logic [PHASE_W:0] b1c_phase_sum;
+  logic [PHASE_W:0] b1i_phase_sum;
+  logic [TICK_W-1:0] ticks_last;
+  logic [TICK_W-1:0] tick_up;
+  logic [TICK_W-1:0] tick_down;
+  logic [EPOCH_TICK_W-1:0] epoch_tick_up;
+  logic [EPOCH_TICK_W-1:0] epoch_tick_down;
+  wipe_t wipe_now;
+
+  // Replica positions of the record
+  logic [CARRIER_IDX_W-1:0] b1c_carrier;
+  logic [CARRIER_IDX_W-1:0] b1i_carrier;
+  logic [B1I_OFFSET_W:0] b1i_early_sum;
+  logic [B1C_OFFSET_W:0] b1c_early_sum;
+  logic b1i_late_borrow;
+  logic b1c_late_borrow;
+  logic [TICK_W-1:0] b1c_tick_e;
+  logic [TICK_W-1:0] b1c_tick_l;
+  logic [BOC6_W-1:0] boc6_sum;
+  slot_t record;
+
+  // Stage 2, the update
+  logic s2_valid_q;
+  context_t s2_q;
+  logic [SLOT_W-1:0] s2_slot_q;
+  logic [GEN_W-1:0] s2_gen_q;
+  logic s2_alive_q;
+  logic s2_latch_q;
+  logic s2_carry_q;
+  logic s2_half_end_q;
+  logic s2_epoch_end_q;
+  logic s2_dump_q;
+  logic [FRAC_W-1:0] s2_frac_q;
+  logic [PHASE_W:0] s2_b1c_sum_q;
+  logic [PHASE_W:0] s2_b1i_sum_q;
+  logic [TICK_W-1:0] s2_tick_up_q;
+  logic [EPOCH_TICK_W-1:0] s2_epoch_tick_up_q;
+  wipe_t s2_wipe_now_q;
+  wipe_t s2_phase_q;
+  shadow_t s2_shadow_q;
+  fields_t s2_fields_q;
+  logic [EPOCHS_W-1:0] s2_epochs_q;
+  logic s2_single_epoch_q;
+  logic s2_pilot_confirmed_q;
+
+  context_t update;
+  logic [CYCLES_W-1:0] b1c_cycles_sum;
+  logic [CYCLES_W-1:0] b1i_cycles_sum;
+  logic step_b1c;
+  logic step_b1i;
+
+  // Stage 3, wrap-up and write-back
+  logic s3_valid_q;
+  context_t s3_q;
+  logic [SLOT_W-1:0] s3_slot_q;
+  logic [GEN_W-1:0] s3_gen_q;
+  logic s3_alive_q;
+  logic s3_latch_q;
+  logic s3_epoch_end_q;
+  logic s3_b1c_step_carry_q;
+  logic s3_b1i_step_carry_q;
+
+  context_t write_back;
+  logic s3_alive;
+  logic [EPOCH_MOD_W-1:0] epoch_mod_next;
+
+  // Read port, shared with the host in cycles without a slot read
+  assign read_slot = rd_valid ? rd_slot : host_rd_slot;
+  assign read_data = context_q[read_slot];
+  assign host_rd_grant = host_rd_en && !rd_valid;
+  assign host_rd_data = read_data;
+
+  // Stage 0, read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= rd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_valid) begin
+      s1_q <= read_data;
+      s1_slot_q <= rd_slot;
+      s1_gen_q <= gen[rd_slot];
+      s1_running_q <= running[rd_slot];
+      s1_start_q <= armed[rd_slot] && (start_index[rd_slot] == sample_index);
+      s1_latch_q <= round_latch;
+    end
+  end
+
+  // Stage 1. A stop or restart since the read drops the slot.
+  assign s1_alive = s1_valid_q && (s1_running_q || s1_start_q) && (gen[s1_slot_q] == s1_gen_q);
+  assign started_valid = s1_alive && s1_start_q;
+  assign started_slot = s1_slot_q;
+
+  // Code NCO carry and epoch detection
+  assign frac_sum = {1'b0, s1_q.frac} + {1'b0, s1_q.code_rate};
+  assign code_carry = frac_sum[FRAC_W];
+  assign half_end = code_carry &&
+      ((s1_q.epoch_tick == HALF_TICK_LAST) || (s1_q.epoch_tick == EPOCH_TICK_LAST));
+  assign epoch_end = code_carry && (s1_q.epoch_tick == EPOCH_TICK_LAST);
+  assign dump = s1_alive && epoch_end && s1_q.end_next;
+
+  assign dump_valid = dump;
+  assign dump_slot = s1_slot_q;
+  assign dump_epoch = s1_q.epoch;
+
+  // Carrier phase, low words
+  assign b1c_phase_sum = {1'b0, s1_q.b1c.phase} + {1'b0, s1_q.b1c.freq};
+  assign b1i_phase_sum = {1'b0, s1_q.b1i.phase} + {1'b0, s1_q.b1i.freq};
+
+  // Tick neighbours, for the update and the E and L positions
+  assign ticks_last = code_ticks_last(s1_q.mode);
+  assign tick_up = (s1_q.tick == ticks_last) ? '0 : s1_q.tick + 1'b1;
+  assign tick_down = (s1_q.tick == '0) ? ticks_last : s1_q.tick - 1'b1;
+  assign epoch_tick_up = (s1_q.epoch_tick == EPOCH_TICK_LAST) ? '0 : s1_q.epoch_tick + 1'b1;
+  assign epoch_tick_down = (s1_q.epoch_tick == '0) ? EPOCH_TICK_LAST : s1_q.epoch_tick - 1'b1;
+
+  // The written phases go into force at the start sample
+  assign wipe_now = s1_start_q ? phase[s1_slot_q] : s1_q.wipe;
+
+  // Carrier table index with the shared dither
+  assign b1c_carrier = CARRIER_IDX_W'((s1_q.b1c.phase[PHASE_W-1:DITHER_SHIFT] +
+                                       CARRIER_SUM_W'(s1_q.dither)) >> CARRIER_LOW_W);
+  assign b1i_carrier = CARRIER_IDX_W'((s1_q.b1i.phase[PHASE_W-1:DITHER_SHIFT] +
+                                       CARRIER_SUM_W'(s1_q.dither)) >> CARRIER_LOW_W);
+
+  // E and L offsets only touch the top bits of the fraction, so the carry and
+  // borrow come from those bits alone
+  assign b1i_early_sum = {1'b0, s1_q.frac[FRAC_W-1-:B1I_OFFSET_W]} +
+      (B1I_OFFSET_W + 1)'(s1_q.spacing_b1i);
+  assign b1i_late_borrow = (B1I_OFFSET_W + 1)'(s1_q.frac[FRAC_W-1-:B1I_OFFSET_W]) <
+      (B1I_OFFSET_W + 1)'(s1_q.spacing_b1i);
+  assign b1c_early_sum = {1'b0, s1_q.frac[FRAC_W-1-:B1C_OFFSET_W]} + s1_q.spacing_b1c;
+  assign b1c_late_borrow = SPACING_W'(s1_q.frac[FRAC_W-1-:B1C_OFFSET_W]) < s1_q.spacing_b1c;
+  assign b1c_tick_e = b1c_early_sum[B1C_OFFSET_W] ? tick_up : s1_q.tick;
+  assign b1c_tick_l = b1c_late_borrow ? tick_down : s1_q.tick;
+
+  // BOC(6,1) sign from floor(6 f / 2^32)
+  assign boc6_sum = {1'b0, s1_q.frac, 2'b0} + {2'b0, s1_q.frac, 1'b0};
+
+  always_comb begin
+    record = '0;
+    record.channel = FIRST_CHANNEL + CHAN_W'(s1_slot_q);
+    record.slot = s1_slot_q;
+    record.gen = s1_gen_q;
+    record.mode = s1_q.mode;
+    record.active = s1_alive;
+    record.load = s1_alive && (s1_start_q || s1_q.push.due);
+    record.push = s1_alive && !s1_start_q && s1_q.push.due;
+    record.push_last = s1_q.push.last;
+    record.push_half = s1_q.push.half;
+    record.push_epoch = s1_q.push.epoch;
+    record.push_wipe = s1_q.push.wipe;
+    record.i = sample_i;
+    record.q = sample_q;
+    record.b1c_carrier = b1c_carrier;
+    record.b1i_carrier = b1i_carrier;
+    record.b1i_chip_e = b1i_early_sum[B1I_OFFSET_W] ? epoch_tick_up : s1_q.epoch_tick;
+    record.b1i_chip_p = s1_q.epoch_tick;
+    record.b1i_chip_l = b1i_late_borrow ? epoch_tick_down : s1_q.epoch_tick;
+    record.b1c_chip_e = b1c_tick_e[TICK_W-1:1];
+    record.b1c_chip_p = s1_q.tick[TICK_W-1:1];
+    record.b1c_chip_l = b1c_tick_l[TICK_W-1:1];
+    record.boc_e = b1c_tick_e[0];
+    record.boc_p = s1_q.tick[0];
+    record.boc_l = b1c_tick_l[0];
+    record.boc6_p = boc6_sum[FRAC_W];
+    record.prbs = s1_q.prbs[0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid  <= 1'b0;
+      slot_record <= '0;
+    end else begin
+      slot_valid <= s1_valid_q;
+      if (s1_valid_q) begin
+        slot_record <= record;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid_q) begin
+      s2_q <= s1_q;
+      s2_slot_q <= s1_slot_q;
+      s2_gen_q <= s1_gen_q;
+      s2_alive_q <= s1_alive;
+      s2_latch_q <= s1_latch_q;
+      s2_carry_q <= code_carry;
+      s2_half_end_q <= half_end;
+      s2_epoch_end_q <= epoch_end;
+      s2_dump_q <= dump;
+      s2_frac_q <= frac_sum[FRAC_W-1:0];
+      s2_b1c_sum_q <= b1c_phase_sum;
+      s2_b1i_sum_q <= b1i_phase_sum;
+      s2_tick_up_q <= tick_up;
+      s2_epoch_tick_up_q <= epoch_tick_up;
+      s2_wipe_now_q <= wipe_now;
+      s2_phase_q <= phase[s1_slot_q];
+      s2_shadow_q <= pending[s1_slot_q];
+      s2_fields_q <= dump ? pending_fields[s1_slot_q] : '0;
+      s2_epochs_q <= epochs[s1_slot_q];
+      s2_single_epoch_q <= single_epoch[s1_slot_q];
+      s2_pilot_confirmed_q <= pilot_confirmed[s1_slot_q];
+    end
+  end
+
+  // Stage 2, the update and the dump
+  assign b1c_cycles_sum = s2_q.b1c.cycles + {CYCLES_W{s2_q.b1c.freq[FREQ_W-1]}} +
+      CYCLES_W'(s2_b1c_sum_q[PHASE_W]);
+  assign b1i_cycles_sum = s2_q.b1i.cycles + {CYCLES_W{s2_q.b1i.freq[FREQ_W-1]}} +
+      CYCLES_W'(s2_b1i_sum_q[PHASE_W]);
+  assign step_b1c = s2_fields_q[FIELD_STEP] && s2_shadow_q.step[STEP_B1C];
+  assign step_b1i = s2_fields_q[FIELD_STEP] && s2_shadow_q.step[STEP_B1I];
+
+  always_comb begin
+    update = s2_q;
+
+    // Carriers. A half-cycle step carries into the cycle count in stage 3.
+    update.b1c.cycles = b1c_cycles_sum;
+    update.b1c.phase = s2_b1c_sum_q[PHASE_W-1:0] ^ {step_b1c, {(PHASE_W - 1) {1'b0}}};
+    update.b1i.cycles = b1i_cycles_sum;
+    update.b1i.phase = s2_b1i_sum_q[PHASE_W-1:0] ^ {step_b1i, {(PHASE_W - 1) {1'b0}}};
+
+    // Code NCO
+    update.frac = s2_frac_q;
+    if (s2_carry_q) begin
+      update.tick = s2_tick_up_q;
+      update.epoch_tick = s2_epoch_tick_up_q;
+      update.prbs = (s2_q.prbs >> 1) ^ (s2_q.prbs[0] ? PRBS_TAPS : '0);
+    end
+    if (s2_q.slew_count != '0) begin
+      update.slew_count = s2_q.slew_count - 1'b1;
+    end
+    update.dither = (s2_q.dither >> 1) ^ (s2_q.dither[0] ? DITHER_TAPS : '0);
+
+    // Epoch count and its residue modulo 20
+    if (s2_epoch_end_q) begin
+      update.epoch = (s2_q.epoch == EPOCH_LAST) ? '0 : s2_q.epoch + 1'b1;
+      update.epoch_mod = (s2_q.epoch_mod == EPOCH_MOD_LAST) ? '0 : s2_q.epoch_mod + 1'b1;
+      update.epochs_done = s2_q.epochs_done + 1'b1;
+    end
+
+    // The half-epoch that ends here is pushed with the next sample
+    update.push.due = s2_half_end_q;
+    update.push.epoch = s2_q.epoch;
+    update.push.half = s2_epoch_end_q;
+    update.push.last = s2_dump_q;
+    update.push.wipe = s2_wipe_now_q;
+    update.wipe = s2_wipe_now_q;
+
+    // New words, slew, length and phases take over from the next sample
+    if (s2_dump_q) begin
+      if (s2_fields_q[FIELD_B1C_FREQ]) begin
+        update.b1c.freq = s2_shadow_q.b1c_freq;
+      end
+      if (s2_fields_q[FIELD_B1I_FREQ]) begin
+        update.b1i.freq = s2_shadow_q.b1i_freq;
+      end
+      if (s2_fields_q[FIELD_CODE_FREQ]) begin
+        update.code_freq = s2_shadow_q.code_freq;
+      end
+      if (s2_fields_q[FIELD_SLEW]) begin
+        update.slew_rate  = s2_shadow_q.slew_rate;
+        update.slew_count = s2_shadow_q.slew_count;
+      end
+      update.epochs_done = '0;
+      update.epochs_cur = epochs_allowed(s2_q.mode, s2_epochs_q, s2_phase_q.nh_valid,
+                                         s2_pilot_confirmed_q, s2_single_epoch_q);
+      update.wipe = s2_phase_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s3_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_valid_q) begin
+      s3_q <= update;
+      s3_slot_q <= s2_slot_q;
+      s3_gen_q <= s2_gen_q;
+      s3_alive_q <= s2_alive_q;
+      s3_latch_q <= s2_latch_q;
+      s3_epoch_end_q <= s2_epoch_end_q;
+      s3_b1c_step_carry_q <= step_b1c && s2_b1c_sum_q[PHASE_W-1];
+      s3_b1i_step_carry_q <= step_b1i && s2_b1i_sum_q[PHASE_W-1];
+    end
+  end
+
+  // Stage 3, step carry, effective code rate and the next integration end
+  assign epoch_mod_next = (s3_q.epoch_mod == EPOCH_MOD_LAST) ? '0 : s3_q.epoch_mod + 1'b1;
+
+  always_comb begin
+    write_back = s3_q;
+    write_back.b1c.cycles = s3_q.b1c.cycles + CYCLES_W'(s3_b1c_step_carry_q);
+    write_back.b1i.cycles = s3_q.b1i.cycles + CYCLES_W'(s3_b1i_step_carry_q);
+    write_back.code_rate = s3_q.code_freq + ((s3_q.slew_count != '0) ? s3_q.slew_rate : '0);
+    if (s3_epoch_end_q) begin
+      write_back.end_next = (s3_q.epochs_done + 1'b1 >= s3_q.epochs_cur) || on_grid(
+          s3_q.mode, s3_q.wipe.nh_valid, s3_q.wipe.nh_offset, s3_q.epochs_cur, epoch_mod_next);
+    end
+  end
+
+  assign s3_alive = s3_valid_q && s3_alive_q && (gen[s3_slot_q] == s3_gen_q);
+
+  assign wb_write = s3_alive;
+  assign wb_slot = s3_slot_q;
+  assign wb_slewing = write_back.slew_count != '0;
+
+  // The write-back owns the write port, and the host takes the cycles it leaves
+  assign host_wr_grant = host_wr_en && !s3_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        context_q[s] <= '0;
+      end
+    end else if (s3_alive) begin
+      context_q[s3_slot_q] <= write_back;
+    end else if (host_wr_grant) begin
+      context_q[host_wr_slot] <= host_wr_data;
+    end
+  end
+
+  // Epoch latch, the context as written back
+  assign latch_valid = s3_valid_q && s3_latch_q;
+  assign latch_slot  = s3_slot_q;
+
+  always_comb begin
+    latch_data = '0;
+    latch_data.active = s3_alive;
+    latch_data.gen = s3_gen_q;
+    latch_data.b1c_phase = write_back.b1c.phase;
+    latch_data.b1c_cycles = write_back.b1c.cycles;
+    latch_data.b1c_freq = write_back.b1c.freq;
+    latch_data.b1i_phase = write_back.b1i.phase;
+    latch_data.b1i_cycles = write_back.b1i.cycles;
+    latch_data.b1i_freq = write_back.b1i.freq;
+    latch_data.code_frac = write_back.frac;
+    latch_data.code_tick = write_back.tick;
+    latch_data.code_freq = write_back.code_freq;
+    latch_data.epoch = write_back.epoch;
+  end
+
+endmodule
