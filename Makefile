@@ -19,8 +19,12 @@ TEST_LIST := dv/tb/tests.txt
 KNOWN_ISSUES := dv/known_issues.txt
 TESTS = $(shell sed -e 's/#.*//' $(TEST_LIST) 2>/dev/null)
 
+# Unit testbenches: test NAME_unit lives in dv/unit/NAME/ with the file list
+# NAME.f, the top module lnt_NAME_tb and its own C++ files.
+UNIT_TESTS := code_mem_unit
+
 # Units whose mutants run in CI
-MUTANT_UNITS := lnt_smp_in lnt_regs
+MUTANT_UNITS := lnt_smp_in lnt_regs lnt_code_mem
 MUTANT_TIMEOUT ?= 300
 
 VERILATOR := verilator
@@ -59,7 +63,8 @@ VL_FLAGS := --binary --timing --assert --x-initial unique --timescale $(TIMESCAL
 TEST_RESULTS = $(if $(MODEL_TESTS),$(MODEL_TESTS:dv/model/%.cpp=$(BUILD)/test/model/%.result),\
   $(BUILD)/test/model/none.result) \
   $(if $(strip $(TESTS)),$(TESTS:%=$(BUILD)/test/sim/%.result) \
-  $(TESTS:%=$(BUILD)/test/verilator/%.result),$(BUILD)/test/list.result)
+  $(TESTS:%=$(BUILD)/test/verilator/%.result),$(BUILD)/test/list.result) \
+  $(UNIT_TESTS:%=$(BUILD)/test/unit-sim/%.result) $(UNIT_TESTS:%=$(BUILD)/test/unit-verilator/%.result)
 
 # The testbench prints this line at the end of a passing test
 tb_passed = grep -q 'PASS: test $(1),' $(2)
@@ -82,7 +87,7 @@ outcome = ok=0; \
   else ok=1; fi
 
 .PHONY: all lint lint-rtl lint-sim test test-results elab mutants mutants-draw \
-  dpi-lib model-tests sim-elab sim-one tool-names tool-versions clean FORCE
+  dpi-lib model-tests sim-elab unit-elab sim-one tool-names tool-versions clean FORCE
 
 all: lint test elab
 
@@ -111,7 +116,7 @@ test:
 	  $(TEST_RESULTS)
 
 # The Verilator build is the longest step, so it is started first.
-test-results: $(VL_DIR)/build.ok $(TEST_RESULTS)
+test-results: $(VL_DIR)/build.ok $(UNIT_TESTS:%=$(BUILD)/unit/%/verilator/build.ok) $(TEST_RESULTS)
 
 $(BUILD)/test/list.result:
 	@mkdir -p $(@D)
@@ -198,6 +203,58 @@ $(BUILD)/test/verilator/%.result: $(VL_DIR)/build.ok
 	fi; \
 	$(call verdict,verilator,$*) > $@
 
+# Unit testbenches, in both simulators
+
+unit_dir = dv/unit/$(patsubst %_unit,%,$(1))
+unit_top = lnt_$(patsubst %_unit,%,$(1))_tb
+unit_cpp = $(abspath $(wildcard $(call unit_dir,$(1))/*.cpp))
+
+$(BUILD)/unit/%/lib.ok: FORCE
+	@mkdir -p $(@D)
+	@echo "c++: $*"
+	@if $(CXX) $(CXXFLAGS) -shared $(addprefix -I,$(C_INCLUDE) $(SVDPI_INCLUDE)) \
+	    $(call unit_cpp,$*) -o $(@D)/lib$*.so > $(@D)/lib.log 2>&1; \
+	  then touch $@; else rm -f $@; fi
+
+$(BUILD)/test/unit-sim/%_unit.result: $(BUILD)/unit/%_unit/lib.ok
+	@mkdir -p $(@D)
+	@rm -f $(@:.result=.status)
+	@echo "simulator: $*_unit"
+	@rc=0; ok=0; why="(build error, see $(BUILD)/unit/$*_unit/lib.log)"; \
+	if [ -f $< ]; then \
+	  timeout $(TEST_TIMEOUT) \
+	    $(call sim_run,-f $(call unit_dir,$*_unit)/$*.f $(call sim_dpi_lib,$(BUILD)/unit/$*_unit/lib$*_unit.so) \
+	    $(call sim_timescale,$(TIMESCALE)),$(call unit_top,$*_unit),$(SEED),$(@:.result=.status),+seed=$(SEED)) \
+	    > $(@:.result=.log) 2>&1 || rc=$$?; \
+	  $(call outcome,$(@:.result=.log)); \
+	  if [ $$ok = 1 ] && ! { $(call sim_clean,$(@:.result=.status)) && \
+	      $(call tb_passed,$*_unit,$(@:.result=.log)); }; then \
+	    ok=0; why="(no clean finish, see $(@:.result=.log))"; fi; \
+	fi; \
+	$(call verdict,sim,$*_unit) > $@
+
+$(BUILD)/unit/%/verilator/build.ok: FORCE
+	@mkdir -p $(@D)
+	@echo "verilator: build $*"
+	@if $(VERILATOR) --binary --timing --assert --x-initial unique --timescale $(TIMESCALE) \
+	    -Wno-fatal -j $(JOBS) --top-module $(call unit_top,$*) -Mdir $(@D) \
+	    -CFLAGS "$(VL_CFLAGS)" lint/verilator.vlt -f $(call unit_dir,$*)/$(patsubst %_unit,%,$*).f \
+	    $(call unit_cpp,$*) > $(@D)/build.log 2>&1; then touch $@; else rm -f $@; fi
+
+$(BUILD)/test/unit-verilator/%_unit.result: $(BUILD)/unit/%_unit/verilator/build.ok
+	@mkdir -p $(@D)
+	@echo "verilator: $*_unit"
+	@rc=0; ok=0; why="(build error, see $(BUILD)/unit/$*_unit/verilator/build.log)"; \
+	if [ -f $< ]; then \
+	  timeout $(TEST_TIMEOUT) $(BUILD)/unit/$*_unit/verilator/V$(call unit_top,$*_unit) +seed=$(SEED) \
+	    > $(@:.result=.log) 2>&1 || rc=$$?; \
+	  $(call outcome,$(@:.result=.log)); \
+	  if [ $$ok = 1 ] && ! { grep -q 'Verilog \$$finish' $(@:.result=.log) && \
+	      $(call tb_passed,$*_unit,$(@:.result=.log)); }; then \
+	    ok=0; why="(no clean finish, see $(@:.result=.log))"; fi; \
+	fi; \
+	$(call verdict,verilator,$*_unit) > $@
+
 # Synthesis lint of the shipped RTL
 
 elab:
@@ -226,7 +283,11 @@ mutants-draw:
 sim-elab:
 	$(call sim_elab,$(SIM_RTL) $(call sim_timescale,$(TIMESCALE)),$(TB_TOP))
 
-sim-one: $(BUILD)/test/sim/$(TEST).result
+unit-elab:
+	$(call sim_elab,-f $(call unit_dir,$(TEST))/$(patsubst %_unit,%,$(TEST)).f \
+	  $(call sim_timescale,$(TIMESCALE)),$(call unit_top,$(TEST)))
+
+sim-one: $(BUILD)/test/$(if $(filter %_unit,$(TEST)),unit-sim,sim)/$(TEST).result
 	@cat $<
 	@grep -q '^PASS' $<
 
@@ -243,5 +304,7 @@ tool-versions:
 
 clean:
 	rm -rf $(BUILD)
+
+.PRECIOUS: $(BUILD)/unit/%/lib.ok $(BUILD)/unit/%/verilator/build.ok
 
 FORCE:

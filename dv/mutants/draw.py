@@ -27,6 +27,9 @@ UNITS = {
         ("rtl/lnt_axil_slave.sv", "axil"),
         ("rtl/lnt_reg_*.sv", "axil"),
     ],
+    "lnt_code_mem": [
+        ("rtl/lnt_code_*.sv", "code_mem_unit"),
+    ],
 }
 
 # Conditions are control logic, and so is an assignment to a target named

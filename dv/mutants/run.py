@@ -42,7 +42,8 @@ def run_test(folder, test, build, timeout, library):
         ],
         timeout + BUILD_MARGIN,
     )
-    result = Path(folder) / build / "test" / "sim" / f"{test}.result"
+    kind = "unit-sim" if test.endswith("_unit") else "sim"
+    result = Path(folder) / build / "test" / kind / f"{test}.result"
     if code is None or not result.exists():
         return "time-out" if code is None else "no-result", ""
     line = result.read_text().strip()
@@ -61,7 +62,8 @@ def run_mutant(row, build, timeout, library):
         return "line gone"
     moved = "" if line == int(row["line"]) else f" (now line {line})"
 
-    code, log = make(folder, ["sim-elab"], BUILD_MARGIN)
+    elab = ["unit-elab", f"TEST={row['test']}"] if row["test"].endswith("_unit") else ["sim-elab"]
+    code, log = make(folder, elab, BUILD_MARGIN)
     (folder / "elab.log").write_text(log)
     if code != 0:
         return "build error"
