@@ -1,0 +1,57 @@
+// Bind statements of the lnt_dump checkers, simulation only
+
+bind lnt_dump lnt_dump_chk #(
+    .QUEUE_DEPTH(QUEUE_DEPTH),
+    .LEVEL_W    (LEVEL_W)
+) u_dump_chk (
+    .clk               (clk_core),
+    .rst_n             (rst_core_n),
+    .psum_valid        (psum.valid),
+    .psum_ready        (psum.ready),
+    .psum              (psum.psum),
+    .start_valid       (start.req_valid),
+    .start_channel     (start.req_channel),
+    .start_gen         (start.req_gen),
+    .dump_ack          (start.dump_ack),
+    .intg_valid        (intg.valid),
+    .intg_ready        (intg.ready),
+    .intg              (intg.intg),
+    .sym_valid         (sym.valid),
+    .sym_ready         (sym.ready),
+    .sym               (sym.sym),
+    .sec_req_valid     (sec_port.req_valid),
+    .sec_req_ready     (sec_port.req_ready),
+    .sec_req_entry     (sec_port.req_entry),
+    .sec_req_chip      (sec_port.req_chip),
+    .sec_rsp_valid     (sec_port.rsp_valid),
+    .dumpq_overflow    (events.dumpq_overflow),
+    .stale_drop        (events.stale_drop_dump),
+    .write_valid       (u_accum.u_sum.w_valid),
+    .write_init        (u_accum.u_sum.w_init),
+    .write_channel     (u_accum.u_sum.w_channel),
+    .write_gen         (u_accum.u_sum.w_gen),
+    .write_end_epoch   (u_accum.u_sum.w_end_epoch),
+    .queue_push        (intg_push),
+    .queue_record      (intg_record),
+    .queue_overflow    (queue_overflow),
+    .queue_level       (intg_level),
+    .queue_drop        (intg_load_drop),
+    .queue_drop_channel(intg_load.channel)
+);
+
+// Dump and symbol queues; a drop at the head counts as a read of the RAM
+bind lnt_dump_queue lnt_fifo_chk #(
+    .WIDTH       (WIDTH),
+    .DEPTH       (DEPTH),
+    .READ_LATENCY(1)
+) u_queue_chk (
+    .wr_clk  (clk),
+    .wr_rst_n(rst_n),
+    .wr_push (push),
+    .wr_data (push_data),
+    .rd_clk  (clk),
+    .rd_rst_n(rst_n),
+    .rd_flush(1'b0),
+    .rd_pop  (read_issue),
+    .rd_data (load_data)
+);

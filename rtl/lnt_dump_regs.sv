@@ -1,0 +1,170 @@
+// Integrate-and-dump register window: NH code, queue level and the phase registers
+module lnt_dump_regs
+  import lnt_pkg::*;
+#(
+    parameter int unsigned LEVEL_W = 6
+) (
+    input logic clk,
+    input logic rst_n,
+
+    lnt_reg_if.slave reg_bus,
+
+    input logic [LEVEL_W-1:0] queue_level,
+
+    output logic [MAX_EPOCHS-1:0] nh_code,
+    output logic [NUM_CHANNELS-1:0] nh_valid,
+    output logic [NUM_CHANNELS-1:0][NH_OFFSET_W-1:0] nh_offset,
+    output logic [NUM_CHANNELS-1:0] sec_valid,
+    output logic [NUM_CHANNELS-1:0][SEC_OFFSET_W-1:0] sec_offset
+);
+
+  localparam int unsigned OFFSET_W = 12;
+  localparam int unsigned CHAN_OFFSET_W = 8;
+
+  localparam logic [OFFSET_W-1:0] NH_CODE_OFFSET = 12'h000;
+  localparam logic [OFFSET_W-1:0] QUEUE_LEVEL_OFFSET = 12'h004;
+  localparam logic [OFFSET_W-CHAN_OFFSET_W-1:0] SEC_PHASE_PAGE = 4'h1;
+  localparam logic [OFFSET_W-CHAN_OFFSET_W-1:0] NH_PHASE_PAGE = 4'h2;
+
+  localparam logic [MAX_EPOCHS-1:0] NH_CODE_RESET = 20'h72B20;
+  localparam int unsigned NH_OFFSET_MAX = MAX_EPOCHS - 1;
+  localparam int unsigned SEC_OFFSET_MAX = 1799;
+
+  localparam int unsigned VALID_BIT = 31;
+
+  typedef struct packed {
+    logic valid;
+    logic [REG_DATA_W-2-SEC_OFFSET_W:0] reserved;
+    logic [SEC_OFFSET_W-1:0] offset;
+  } sec_phase_reg_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [REG_DATA_W-2-NH_OFFSET_W:0] reserved;
+    logic [NH_OFFSET_W-1:0] offset;
+  } nh_phase_reg_t;
+
+  logic access;
+  logic [OFFSET_W-1:0] offset;
+  logic in_window;
+  logic aligned;
+  logic full_strobe;
+  logic [CHAN_W-1:0] channel;
+  logic channel_ok;
+
+  logic hit_nh_code;
+  logic hit_queue_level;
+  logic hit_sec_phase;
+  logic hit_nh_phase;
+  logic mapped;
+  logic read_only;
+  logic refused;
+  logic error;
+  logic write_ok;
+
+  logic write_valid;
+  logic [SEC_OFFSET_W-1:0] write_sec_offset;
+  logic [NH_OFFSET_W-1:0] write_nh_offset;
+  reg_data_t read_data;
+
+  // Decode
+  assign reg_bus.req_ready = rst_n;
+  assign access = reg_bus.req_valid && reg_bus.req_ready;
+  assign offset = reg_bus.req_addr[OFFSET_W-1:0];
+  assign in_window = reg_bus.req_addr[REG_ADDR_W-1:OFFSET_W] == DUMP_BASE[REG_ADDR_W-1:OFFSET_W];
+  assign aligned = offset[1:0] == 2'b00;
+  assign full_strobe = reg_bus.req_wstrb == '1;
+  assign channel = offset[2+:CHAN_W];
+  assign channel_ok = (offset[CHAN_OFFSET_W-1:2] < (CHAN_OFFSET_W - 2)'(NUM_CHANNELS));
+
+  assign hit_nh_code = offset == NH_CODE_OFFSET;
+  assign hit_queue_level = offset == QUEUE_LEVEL_OFFSET;
+  assign hit_sec_phase = (offset[OFFSET_W-1:CHAN_OFFSET_W] == SEC_PHASE_PAGE) && channel_ok;
+  assign hit_nh_phase = (offset[OFFSET_W-1:CHAN_OFFSET_W] == NH_PHASE_PAGE) && channel_ok;
+
+  assign mapped = hit_nh_code || hit_queue_level || hit_sec_phase || hit_nh_phase;
+  assign read_only = hit_queue_level;
+
+  // Refused values
+  assign write_valid = reg_bus.req_wdata[VALID_BIT];
+  assign write_sec_offset = reg_bus.req_wdata[SEC_OFFSET_W-1:0];
+  assign write_nh_offset = reg_bus.req_wdata[NH_OFFSET_W-1:0];
+
+  always_comb begin
+    refused = 1'b0;
+    if (hit_sec_phase) begin
+      refused = write_sec_offset > SEC_OFFSET_W'(SEC_OFFSET_MAX);
+    end
+    if (hit_nh_phase) begin
+      refused = write_nh_offset > NH_OFFSET_W'(NH_OFFSET_MAX);
+    end
+  end
+
+  assign error = !in_window || !aligned || !mapped ||
+      (reg_bus.req_write && (!full_strobe || read_only || refused));
+  assign write_ok = access && reg_bus.req_write && !error;
+
+  // Writable registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      nh_code <= NH_CODE_RESET;
+      nh_valid <= '0;
+      nh_offset <= '0;
+      sec_valid <= '0;
+      sec_offset <= '0;
+    end else if (write_ok) begin
+      if (hit_nh_code) begin
+        nh_code <= reg_bus.req_wdata[MAX_EPOCHS-1:0];
+      end
+      if (hit_sec_phase) begin
+        sec_valid[channel]  <= write_valid;
+        sec_offset[channel] <= write_sec_offset;
+      end
+      if (hit_nh_phase) begin
+        nh_valid[channel]  <= write_valid;
+        nh_offset[channel] <= write_nh_offset;
+      end
+    end
+  end
+
+  // Read data
+  always_comb begin
+    read_data = '0;
+    if (hit_nh_code) begin
+      read_data = REG_DATA_W'(nh_code);
+    end
+    if (hit_queue_level) begin
+      read_data = REG_DATA_W'(queue_level);
+    end
+    if (hit_sec_phase) begin
+      read_data = sec_phase_reg_t'{
+          valid: sec_valid[channel],
+          offset: sec_offset[channel],
+          default: '0
+      };
+    end
+    if (hit_nh_phase) begin
+      read_data = nh_phase_reg_t'{
+          valid: nh_valid[channel],
+          offset: nh_offset[channel],
+          default: '0
+      };
+    end
+  end
+
+  // Response, one cycle after the request
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reg_bus.rsp_valid <= 1'b0;
+      reg_bus.rsp_error <= 1'b0;
+      reg_bus.rsp_rdata <= '0;
+    end else begin
+      reg_bus.rsp_valid <= access;
+      if (access) begin
+        reg_bus.rsp_error <= error;
+        reg_bus.rsp_rdata <= (error || reg_bus.req_write) ? '0 : read_data;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,338 @@
+// Back end of the integration pipeline: FLL sums and state read (E),
+// accumulation into the channel's sums (F), and write-back with the record
+// pushes (W). These stages never stall, so an operation handed over by the
+// lookup stage writes back exactly three cycles later.
+module lnt_dump_sum
+  import lnt_pkg::*;
+#(
+    parameter int unsigned PROMPT_W = ACC_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Operation leaving the lookup stage
+    input logic                              op_valid,
+    input logic                              op_init,
+    input logic        [         CHAN_W-1:0] op_channel,
+    input logic        [          GEN_W-1:0] op_gen,
+    input logic        [        EPOCH_W-1:0] op_epoch,
+    input logic                              op_last,
+    input logic                              op_underrun,
+    input logic                              op_lost,
+    input logic                              op_fresh,
+    input logic                              op_first,
+    input logic                              op_fll_product,
+    input logic                              op_sym_kind,
+    input logic                              op_sym_load,
+    input logic                              op_sym_done,
+    input acc_t        [NUM_CORRELATORS-1:0] op_sum_i,
+    input acc_t        [NUM_CORRELATORS-1:0] op_sum_q,
+    input logic                              op_nh_negate,
+    input logic                              op_sec_negate,
+    input logic signed [       PROMPT_W-1:0] op_h1_re,
+    input logic signed [       PROMPT_W-1:0] op_h1_im,
+    input logic signed [       PROMPT_W-1:0] op_h2_re,
+    input logic signed [       PROMPT_W-1:0] op_h2_im,
+
+    // Channels with an operation in these stages
+    output logic [NUM_CHANNELS-1:0] busy,
+
+    // Write-back
+    output logic init_done,
+    output logic intg_push,
+    output intg_t intg_record,
+    input logic intg_full,
+    output logic queue_overflow,
+    output logic sym_push,
+    output sym_t sym_record,
+    input chan_cfg_t [NUM_CHANNELS-1:0] chan_cfg
+);
+
+  localparam int unsigned FRAME_LAST = EPOCHS_PER_FRAME - 1;
+  localparam logic [EPOCH_W:0] SPAN_MAX = 16'd30;
+  localparam logic signed [FLL_W-1:0] FLL_ZERO = '0;
+
+  typedef logic [INTG_W-1:0] word_t;
+  typedef acc_t [NUM_CORRELATORS-1:0] acc_array_t;
+  typedef intg_sum_t [NUM_CORRELATORS-1:0] sum_array_t;
+
+  typedef struct packed {
+    sum_array_t sum_i;
+    sum_array_t sum_q;
+    logic signed [FLL_W-1:0] fll_cross;
+    logic signed [FLL_W-1:0] fll_dot;
+    intg_sum_t sym_i;
+    intg_sum_t sym_q;
+    logic [EPOCH_W-1:0] start_epoch;
+    logic underrun;
+    logic lost;
+  } state_t;
+
+  typedef struct packed {
+    logic init;
+    logic [CHAN_W-1:0] channel;
+    logic [GEN_W-1:0] gen;
+    logic [EPOCH_W-1:0] epoch;
+    logic last;
+    logic underrun;
+  } tag_t;
+
+  typedef struct packed {
+    logic fresh;
+    logic first;
+    logic lost;
+    logic fll_product;
+    logic sym_kind;
+    logic sym_load;
+    logic sym_done;
+  } flags_t;
+
+  function automatic logic [EPOCH_W-1:0] next_epoch(logic [EPOCH_W-1:0] epoch);
+    return (epoch == EPOCH_W'(FRAME_LAST)) ? '0 : epoch + 1'b1;
+  endfunction
+
+  logic e_valid;
+  tag_t e_tag;
+  flags_t e_flags;
+  acc_array_t e_sum_i;
+  acc_array_t e_sum_q;
+  logic e_nh_negate;
+  logic e_sec_negate;
+
+  logic f_valid;
+  tag_t f_tag;
+  flags_t f_flags;
+  word_t [NUM_CORRELATORS-1:0] f_add_i;
+  word_t [NUM_CORRELATORS-1:0] f_add_q;
+  logic [NUM_CORRELATORS-1:0] f_negate;
+
+  logic w_valid;
+  logic w_init;
+  logic [CHAN_W-1:0] w_channel;
+  logic [GEN_W-1:0] w_gen;
+  logic [EPOCH_W-1:0] w_end_epoch;
+  logic w_last;
+  logic w_first;
+  logic w_sym_kind;
+  logic w_sym_done;
+  state_t w_state;
+  logic [EPOCHS_W-1:0] w_epochs;
+
+  always_comb begin
+    busy = '0;
+    if (e_valid) busy[e_tag.channel] = 1'b1;
+    if (f_valid) busy[f_tag.channel] = 1'b1;
+    if (w_valid) busy[w_channel] = 1'b1;
+  end
+
+  //--------------------------------------------------------------------------
+  // Stage E: FLL products, wipe signs, state read
+
+  logic signed [FLL_W-1:0] f_cross;
+  logic signed [FLL_W-1:0] f_dot;
+  state_t state_read;
+  logic [NUM_CORRELATORS-1:0] e_negate;
+
+  lnt_dump_fll #(
+      .PROMPT_W(PROMPT_W)
+  ) u_fll (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(op_valid && op_fll_product && !op_init),
+      .h1_re(op_h1_re),
+      .h1_im(op_h1_im),
+      .h2_re(op_h2_re),
+      .h2_im(op_h2_im),
+      .cross_sum(f_cross),
+      .dot_sum(f_dot)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      e_valid <= 1'b0;
+    end else begin
+      e_valid <= op_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_valid) begin
+      e_tag <= tag_t'{
+          init: op_init,
+          channel: op_channel,
+          gen: op_gen,
+          epoch: op_epoch,
+          last: op_last,
+          underrun: op_underrun
+      };
+      e_flags <= flags_t'{
+          fresh: op_fresh,
+          first: op_first,
+          lost: op_lost,
+          fll_product: op_fll_product,
+          sym_kind: op_sym_kind,
+          sym_load: op_sym_load,
+          sym_done: op_sym_done
+      };
+      e_sum_i <= op_sum_i;
+      e_sum_q <= op_sum_q;
+      e_nh_negate <= op_nh_negate;
+      e_sec_negate <= op_sec_negate;
+    end
+  end
+
+  always_comb begin
+    e_negate = '0;
+    e_negate[CORR_B1I_E] = e_nh_negate;
+    e_negate[CORR_B1I_P] = e_nh_negate;
+    e_negate[CORR_B1I_L] = e_nh_negate;
+    e_negate[CORR_PILOT_P] = e_sec_negate;
+    e_negate[CORR_PILOT_E] = e_sec_negate;
+    e_negate[CORR_PILOT_L] = e_sec_negate;
+    e_negate[CORR_BOC6_P] = e_sec_negate;
+  end
+
+  lnt_ram_1r1w #(
+      .DEPTH(NUM_CHANNELS),
+      .WIDTH($bits(state_t))
+  ) u_state (
+      .wr_clk   (clk),
+      .wr_enable(w_valid),
+      .wr_addr  (w_channel),
+      .wr_data  (w_state),
+      .rd_clk   (clk),
+      .rd_enable(e_valid && !e_tag.init),
+      .rd_addr  (e_tag.channel),
+      .rd_data  (state_read)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      f_valid <= 1'b0;
+    end else begin
+      f_valid <= e_valid;
+    end
+  end
+
+  // A wiped sum is added as its ones' complement plus a carry
+  always_ff @(posedge clk) begin
+    if (e_valid) begin
+      f_tag <= e_tag;
+      f_flags <= e_flags;
+      f_negate <= e_negate;
+      for (int unsigned k = 0; k < NUM_CORRELATORS; k++) begin
+        f_add_i[k] <= unsigned'(intg_sum_t'(e_sum_i[k])) ^ {INTG_W{e_negate[k]}};
+        f_add_q[k] <= unsigned'(intg_sum_t'(e_sum_q[k])) ^ {INTG_W{e_negate[k]}};
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Stage F: accumulation
+
+  state_t f_base;
+  state_t f_next;
+  word_t f_sym_add_i;
+  word_t f_sym_add_q;
+  logic f_sym_carry;
+  logic [EPOCH_W:0] f_span;
+  logic [EPOCH_W:0] f_span_wrapped;
+
+  // Symbols run apart from the integration, so they keep their own start
+  always_comb begin
+    f_base = '0;
+    if (!f_tag.init && !f_flags.fresh) begin
+      f_base = state_read;
+    end
+    f_base.sym_i = '0;
+    f_base.sym_q = '0;
+    if (!f_tag.init && !f_flags.sym_load) begin
+      f_base.sym_i = state_read.sym_i;
+      f_base.sym_q = state_read.sym_q;
+    end
+  end
+
+  assign f_sym_add_i = f_flags.sym_kind ? f_add_i[CORR_DATA_P] : f_add_i[CORR_B1I_P];
+  assign f_sym_add_q = f_flags.sym_kind ? f_add_q[CORR_DATA_P] : f_add_q[CORR_B1I_P];
+  assign f_sym_carry = f_flags.sym_kind ? f_negate[CORR_DATA_P] : f_negate[CORR_B1I_P];
+
+  always_comb begin
+    f_next = '0;
+    if (!f_tag.init) begin
+      for (int unsigned k = 0; k < NUM_CORRELATORS; k++) begin
+        f_next.sum_i[k] = signed'(unsigned'(f_base.sum_i[k]) + f_add_i[k] + word_t'(f_negate[k]));
+        f_next.sum_q[k] = signed'(unsigned'(f_base.sum_q[k]) + f_add_q[k] + word_t'(f_negate[k]));
+      end
+      f_next.fll_cross = f_base.fll_cross + (f_flags.fll_product ? f_cross : FLL_ZERO);
+      f_next.fll_dot = f_base.fll_dot + (f_flags.fll_product ? f_dot : FLL_ZERO);
+      f_next.sym_i = signed'(unsigned'(f_base.sym_i) + f_sym_add_i + word_t'(f_sym_carry));
+      f_next.sym_q = signed'(unsigned'(f_base.sym_q) + f_sym_add_q + word_t'(f_sym_carry));
+      f_next.start_epoch = f_flags.fresh ? f_tag.epoch : f_base.start_epoch;
+      f_next.underrun = f_base.underrun || f_tag.underrun;
+      f_next.lost = f_base.lost || f_flags.lost;
+    end
+  end
+
+  // Epochs in the integration, across the frame wrap
+  assign f_span = {1'b0, f_tag.epoch} - {1'b0, f_next.start_epoch};
+  assign f_span_wrapped = f_span[EPOCH_W] ? f_span + (EPOCH_W + 1)'(EPOCHS_PER_FRAME) : f_span;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_valid <= 1'b0;
+    end else begin
+      w_valid <= f_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (f_valid) begin
+      w_init <= f_tag.init;
+      w_channel <= f_tag.channel;
+      w_gen <= f_tag.gen;
+      w_end_epoch <= next_epoch(f_tag.epoch);
+      w_last <= f_tag.last;
+      w_first <= f_flags.first;
+      w_sym_kind <= f_flags.sym_kind;
+      w_sym_done <= f_flags.sym_done;
+      w_state <= f_next;
+      w_epochs <= (f_span_wrapped >= SPAN_MAX) ? '1 : EPOCHS_W'(f_span_wrapped + 1'b1);
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Stage W: write-back, records and events
+
+  logic w_psum;
+
+  assign w_psum = w_valid && !w_init;
+  assign init_done = w_valid && w_init;
+
+  assign intg_push = w_psum && w_last && !intg_full;
+  assign queue_overflow = w_psum && w_last && intg_full;
+  assign intg_record = intg_t'{
+          channel: w_channel,
+          gen: w_gen,
+          epoch: w_end_epoch,
+          epochs: w_epochs,
+          first: w_first,
+          underrun: w_state.underrun,
+          lost: w_state.lost,
+          sum_i: w_state.sum_i,
+          sum_q: w_state.sum_q,
+          fll_cross: w_state.fll_cross,
+          fll_dot: w_state.fll_dot
+      };
+
+  assign sym_push = w_psum && w_sym_done && chan_cfg[w_channel].sym_en;
+  assign sym_record = sym_t'{
+          channel: w_channel,
+          gen: w_gen,
+          epoch: w_end_epoch,
+          kind: w_sym_kind,
+          tag: chan_cfg[w_channel].tag,
+          sum_i: w_state.sym_i,
+          sum_q: w_state.sym_q
+      };
+
+endmodule
