@@ -1,18 +1,20 @@
 rtl/lnt_pkg.sv
+rtl/lnt_code_pkg.sv
 rtl/lnt_reg_if.sv
 rtl/lnt_smp_if.sv
 rtl/lnt_cfg_if.sv
 rtl/lnt_event_if.sv
+rtl/lnt_slot_if.sv
+rtl/lnt_psum_if.sv
+rtl/lnt_shadow_if.sv
+rtl/lnt_latch_if.sv
 rtl/lnt_chip_req_if.sv
 rtl/lnt_intg_if.sv
-rtl/lnt_latch_if.sv
 rtl/lnt_phase_if.sv
-rtl/lnt_psum_if.sv
 rtl/lnt_seqctl_if.sv
-rtl/lnt_shadow_if.sv
-rtl/lnt_slot_if.sv
 rtl/lnt_start_if.sv
 rtl/lnt_sym_if.sv
+rtl/lnt_nco_pkg.sv
 rtl/lnt_sync.sv
 rtl/lnt_ram_1p.sv
 rtl/lnt_ram_1r1w.sv
@@ -21,6 +23,31 @@ rtl/lnt_smp_cond.sv
 rtl/lnt_smp_hist.sv
 rtl/lnt_smp_tmark.sv
 rtl/lnt_smp_in.sv
+rtl/lnt_nco_sched.sv
+rtl/lnt_nco_lane.sv
+rtl/lnt_nco_shadow.sv
+rtl/lnt_nco_start.sv
+rtl/lnt_nco_regs.sv
+rtl/lnt_nco_latch.sv
+rtl/lnt_nco.sv
+rtl/lnt_code_regs.sv
+rtl/lnt_code_start.sv
+rtl/lnt_code_prefetch.sv
+rtl/lnt_code_fill.sv
+rtl/lnt_code_arb.sv
+rtl/lnt_code_sec.sv
+rtl/lnt_code_mem.sv
+rtl/lnt_corr_wipe.sv
+rtl/lnt_corr_fifo.sv
+rtl/lnt_corr_engine.sv
+rtl/lnt_corr.sv
+rtl/lnt_dump_regs.sv
+rtl/lnt_dump_sec.sv
+rtl/lnt_dump_fll.sv
+rtl/lnt_dump_sum.sv
+rtl/lnt_dump_accum.sv
+rtl/lnt_dump_queue.sv
+rtl/lnt_dump.sv
 rtl/lnt_reg_counter.sv
 rtl/lnt_reg_chcfg.sv
 rtl/lnt_axil_slave.sv

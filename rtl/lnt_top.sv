@@ -138,20 +138,89 @@ module lnt_top
       .events(events)
   );
 
-  // Slot scheduler not built yet
-  assign smp_stream.ready = 1'b1;
+  // Correlator path
+  lnt_slot_if nco_slots ();
+  lnt_slot_if code_slots ();
+  lnt_psum_if psums ();
+  lnt_intg_if integrations ();
+  lnt_sym_if symbols ();
+  lnt_shadow_if loop_shadow ();
+  lnt_phase_if phase ();
+  lnt_seqctl_if seqctl ();
+  lnt_start_if start ();
+  lnt_latch_if epoch_latch ();
+  lnt_chip_req_if acq_chips ();
+  lnt_chip_req_if sec_chips ();
+
+  lnt_nco u_nco (
+      .clk_core(clk_core),
+      .rst_core_n(rst_core_n),
+      .smp(smp_stream),
+      .cfg(cfg),
+      .reg_bus(nco_bus),
+      .slot(nco_slots),
+      .loop_shadow(loop_shadow),
+      .phase(phase),
+      .seqctl(seqctl),
+      .start(start),
+      .latch(epoch_latch),
+      .events(events)
+  );
+
+  lnt_code_mem u_code_mem (
+      .clk_core(clk_core),
+      .rst_core_n(rst_core_n),
+      .slot_in(nco_slots),
+      .slot_out(code_slots),
+      .cfg(cfg),
+      .reg_bus(code_bus),
+      .start(start),
+      .acq_port(acq_chips),
+      .sec_port(sec_chips),
+      .events(events)
+  );
+
+  lnt_corr u_corr (
+      .clk_core(clk_core),
+      .rst_core_n(rst_core_n),
+      .slot(code_slots),
+      .psum(psums),
+      .events(events)
+  );
+
+  lnt_dump u_dump (
+      .clk_core(clk_core),
+      .rst_core_n(rst_core_n),
+      .psum(psums),
+      .intg(integrations),
+      .sym(symbols),
+      .cfg(cfg),
+      .reg_bus(dump_bus),
+      .phase(phase),
+      .start(start),
+      .sec_port(sec_chips),
+      .seqctl(seqctl),
+      .events(events)
+  );
+
+  // Discriminators and record formatter not built yet
+  assign integrations.ready = 1'b1;
+  assign symbols.ready = 1'b1;
+
+  // Loop filters, sequencer, measurements and acquisition not built yet
+  assign loop_shadow.valid = 1'b0;
+  assign loop_shadow.write = '0;
+  assign seqctl.single_epoch = '0;
+  assign seqctl.pilot_confirmed = '0;
+  assign start.loop_ack = 1'b1;
+  assign epoch_latch.rd_en = 1'b0;
+  assign epoch_latch.rd_channel = '0;
+  assign epoch_latch.done = 1'b1;
+  assign acq_chips.req_valid = 1'b0;
+  assign acq_chips.req_entry = '0;
+  assign acq_chips.req_chip = '0;
 
   // Register windows of units not built yet
-  assign code_bus.req_ready = 1'b1;
-  assign code_bus.rsp_valid = code_bus.req_valid;
-  assign code_bus.rsp_error = 1'b1;
-  assign code_bus.rsp_rdata = '0;
-
-  assign dump_bus.req_ready = 1'b1;
-  assign dump_bus.rsp_valid = dump_bus.req_valid;
-  assign dump_bus.rsp_error = 1'b1;
-  assign dump_bus.rsp_rdata = '0;
-
   assign disc_bus.req_ready = 1'b1;
   assign disc_bus.rsp_valid = disc_bus.req_valid;
   assign disc_bus.rsp_error = 1'b1;
@@ -182,18 +251,7 @@ module lnt_top
   assign dma_bus.rsp_error = 1'b1;
   assign dma_bus.rsp_rdata = '0;
 
-  assign nco_bus.req_ready = 1'b1;
-  assign nco_bus.rsp_valid = nco_bus.req_valid;
-  assign nco_bus.rsp_error = 1'b1;
-  assign nco_bus.rsp_rdata = '0;
-
   // Events of units not built yet
-  assign events.chip_underrun = '0;
-  assign events.psum_overflow = '0;
-  assign events.dumpq_overflow = '0;
-  assign events.stale_drop_dump = '0;
-  assign events.late_update = '0;
-  assign events.stale_drop_nco = '0;
   assign events.stale_drop_loop = '0;
   assign events.meas_overrun = '0;
   assign events.meas_epoch = 1'b0;

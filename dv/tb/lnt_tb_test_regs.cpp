@@ -34,12 +34,13 @@ std::vector<uint32_t> unmapped_registers(lnt::Rng &rng) {
   std::vector<uint32_t> addrs = {0x0000Cu, 0x0001Cu, 0x0002Cu, 0x000FCu, 0x00140u, 0x00FFCu,
                                  0x0102Cu, 0x0103Cu, 0x01080u, 0x01FFCu, 0x02014u, 0x02018u,
                                  0x0201Cu, 0x022F4u, 0x02300u, 0x02FFCu};
-  const uint32_t unbuilt[] = {LNT_CODE_BASE,     LNT_DUMP_BASE,     LNT_DISC_BASE,
-                              LNT_LOOP_BASE,     LNT_SEQ_BASE,      LNT_MEAS_BASE,
-                              LNT_ACQ_BASE,      LNT_DMA_BASE,      LNT_NCO_BASE,
-                              LNT_CODE_RAM_BASE, LNT_SEC_RAM_BASE,  0x0B000u,
-                              0x0F000u,          0x11800u,          0x20000u,
-                              0x84000u,          0xFF000u};
+  const uint32_t unbuilt[] = {LNT_DISC_BASE, LNT_LOOP_BASE, LNT_SEQ_BASE, LNT_MEAS_BASE,
+                              LNT_ACQ_BASE,  LNT_DMA_BASE,  0x0B000u,     0x0F000u,
+                              0x11800u,      0x20000u,      0x84000u,     0xFF000u};
+  // unmapped offsets inside the NCO blocks
+  for (uint32_t offset : {0x30u, 0x3Cu, 0x58u, 0x60u, 0x7Cu, 0xA8u, 0xFCu}) {
+    addrs.push_back(LNT_NCO_BASE + LNT_NCO_STRIDE * uint32_t(rng.below(LNT_NUM_CHANNELS)) + offset);
+  }
   for (uint32_t base : unbuilt) {
     addrs.push_back(base);
     addrs.push_back(base + 4 * uint32_t(rng.below(0x400)));

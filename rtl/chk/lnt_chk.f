@@ -3,5 +3,15 @@ rtl/chk/lnt_reg_if_chk.sv
 rtl/chk/lnt_reg_counter_chk.sv
 rtl/chk/lnt_fifo_chk.sv
 rtl/chk/lnt_smp_in_chk.sv
+rtl/chk/lnt_nco_chk.sv
+rtl/chk/lnt_nco_lane_chk.sv
+rtl/chk/lnt_code_mem_chk.sv
+rtl/chk/lnt_code_prefetch_chk.sv
+rtl/chk/lnt_corr_chk.sv
+rtl/chk/lnt_dump_chk.sv
 rtl/chk/lnt_bind.sv
 rtl/chk/lnt_bind_smp.sv
+rtl/chk/lnt_bind_nco.sv
+rtl/chk/lnt_bind_code.sv
+rtl/chk/lnt_bind_corr.sv
+rtl/chk/lnt_bind_dump.sv
