@@ -1583,8 +1583,9 @@ that is not defined either. Tests that need exact results must not write a code
 while it is in use.
 
 If a needed chip is not in a buffer when its slot runs (a chip underrun), the
-slot uses the last valid chip of that buffer, counter CHIP_UNDERRUN increments
-and the integration is flagged. Underruns cannot happen in normal operation,
+replica repeats the last chip it took from its buffer (+1 if it has taken none
+since the start), counter CHIP_UNDERRUN increments and the integration is
+flagged. Underruns cannot happen in normal operation,
 because the code phase only moves forward and a start fills the buffers before
 its start sample.
 
@@ -1963,10 +1964,12 @@ order:
 2. The start waits until no partial sum, integration or loop update of the
    channel is still in flight in the integrate-and-dump unit or the loop.
 3. The channel's integration, symbol, FLL, discriminator and loop state is
-   initialized, and the code memory fills the three prefetch buffers for the
-   staged tick.
-4. At sample S0 the whole context is written in one write. S0 is the channel's
-   first sample and loads its accumulators, and RUN reads 2 (running).
+   initialized, the code memory fills the three prefetch buffers for the
+   staged tick, and the staged context is written into the stopped channel's
+   context in one write. Write-backs of the old run that are still in flight
+   carry the old generation and are discarded.
+4. The slot stays stopped until sample S0. S0 is the channel's first sample
+   and loads its accumulators, and RUN reads 2 (running).
 
 Anything of the old generation that is met after step 1 (partial sums,
 integrations, symbol sums, loop updates and shadow writes) is dropped and
@@ -2034,8 +2037,10 @@ applies at the next dump, and in between either may happen.
 The loop computes its update from integration k while integration k+1 runs, so
 the update applies at the dump that ends k+1 and drives integration k+2. The
 loop filters are designed for this one-integration transport delay. A loop
-update that is committed after the dump it was meant for applies at the next
-dump and increments LATE_UPDATE. With 24 channels the loop needs about 15 us
+update carries the epoch tag of the integration it was computed from, which
+names the dump it is meant for (the one that ends the following integration).
+An update committed after that dump applies at the next dump and increments
+LATE_UPDATE. With 24 channels the loop needs about 15 us
 per round of updates, far less than the shortest integration, so the counter
 must stay at zero.
 
@@ -2987,8 +2992,14 @@ fixed as below, or the order is stated to be free.
      - Prefetch has the port first. Buffered chips keep the old value, later
        refills see the new one. The changeover chip is not defined.
    * - Host SRAM access and acquisition reads
-     - Acquisition reads go first. The host access waits and then completes,
-       within the access time limit.
+     - Acquisition reads go first, but a waiting host access goes ahead once
+       8 acquisition reads have passed it, so a busy search cannot starve the
+       host. Prefetch refills always go first. When every channel restarts at
+       once, a host access can wait behind up to 144 queued refills, so the
+       access time limit then holds only approximately.
+   * - Host secondary SRAM access and secondary reads of lnt_dump
+     - The dump's reads go first, and a waiting host access goes ahead once 8
+       of them have passed it.
    * - Measurement epoch and dump on one sample
      - Both happen. The latch holds the state after the dump, with the new
        words and any step. The measurement and dump records go to different
