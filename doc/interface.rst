@@ -855,12 +855,13 @@ Integrate and dump registers
      - DUMP_SEC_PHASE(c)
      - RW
      - 0
-     - ``[10:0]`` OFFSET, 0 to 1799. ``[31]`` VALID.
+     - ``[10:0]`` OFFSET, 0 to 1799, larger values refused. ``[31]``
+       VALID.
    * - 0x04200 + 4c
      - DUMP_NH_PHASE(c)
      - RW
      - 0
-     - ``[4:0]`` OFFSET, 0 to 19. ``[31]`` VALID.
+     - ``[4:0]`` OFFSET, 0 to 19, larger values refused. ``[31]`` VALID.
 
 A phase register holds the value that will apply from the channel's next dump
 (`Secondary-code wipe-off`_). The sequencer writes the same registers when it
@@ -1913,7 +1914,12 @@ partial sums of that epoch, before secondary wipe-off. The integration keeps
    cross = sum over its epochs of  Im(h2) Re(h1) - Re(h2) Im(h1)
    dot   = sum over its epochs of  Re(h2) Re(h1) + Im(h2) Im(h1)
 
-An epoch cut by the channel's start counts with its missing half taken as zero.
+An epoch cut by the channel's start, or one whose half was lost at a full
+partial-sum FIFO, counts with its missing half taken as zero. In modes 2 and 5
+the FLL prompt of an epoch is chosen by the sequencer state when the epoch's
+first half is processed, and the second half uses the same choice. The pilot
+prompt combination is formed for each partial sum, and the products are exact,
+with the sums wrapping at 64 bits.
 
 Symbols
 -------
@@ -1929,7 +1935,11 @@ integration, and a symbol record is written for each one while
   with ``E mod 10`` from 0 to 9.
 
 Only complete symbols are written, so the first symbol after a start or after
-bit sync is the first one that begins afterwards. Symbols are complex, so data
+bit sync is the first one that begins afterwards. A lost partial sum, or a
+change of the NH offset at a dump, abandons the symbol in progress.
+``CH_MODE.SYM_EN`` and ``CH_TAG`` are read when a symbol completes. When the
+symbol output is stalled, partial sums wait in the engines' FIFOs, so a long
+stall ends as PSUM_OVERFLOW rather than as a lost symbol. Symbols are complex, so data
 can be recovered differentially even while the subcarrier loop is open.
 
 Channel start and stop
@@ -3072,8 +3082,8 @@ cycles.
    * - Integration meets a full dump queue
      - DUMPQ_OVERFLOW
      - 4
-     - No discriminators or loop update for it. Its dump record is still
-       written.
+     - The integration is dropped, so it gets no discriminators, loop
+       update or dump record.
    * - Loop update after its dump
      - LATE_UPDATE
      - 5

@@ -286,10 +286,16 @@ Access Track::write_dump(uint32_t address, uint32_t value) {
     return Access::kOkay;
   }
   if (offset >= 0x100u && offset < 0x100u + 4u * kChannels) {
+    if ((value & kSecOffsetMask) >= 1800u) {
+      return Access::kRefused;
+    }
     channels_[(offset - 0x100u) >> 2].sec_phase_reg = value & (kPhaseValid | kSecOffsetMask);
     return Access::kOkay;
   }
   if (offset >= 0x200u && offset < 0x200u + 4u * kChannels) {
+    if ((value & kNhOffsetMask) >= 20u) {
+      return Access::kRefused;
+    }
     channels_[(offset - 0x200u) >> 2].nh_phase_reg = value & (kPhaseValid | kNhOffsetMask);
     return Access::kOkay;
   }

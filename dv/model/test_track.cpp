@@ -447,13 +447,15 @@ void test_registers() {
             track.read(LNT_SEC_RAM_BASE + 4 * 4095, value) == Access::kOkay && value == 0xCAFEF00Du,
         "last secondary SRAM word");
 
-  // Phase registers keep OFFSET and VALID only
-  track.write(LNT_DUMP_NH_PHASE(5), 0xFFFFFFFFu);
+  // Phase registers keep OFFSET and VALID only, and refuse offsets past the code
+  track.write(LNT_DUMP_NH_PHASE(5), 0xFFFFFFF3u);
   track.read(LNT_DUMP_NH_PHASE(5), value);
-  check(value == 0x8000001Fu, "DUMP_NH_PHASE field mask", fmt("0x%08X", value));
-  track.write(LNT_DUMP_SEC_PHASE(5), 0xFFFFFFFFu);
+  check(value == 0x80000013u, "DUMP_NH_PHASE field mask", fmt("0x%08X", value));
+  track.write(LNT_DUMP_SEC_PHASE(5), 0xFFFFF800u | 1799u);
   track.read(LNT_DUMP_SEC_PHASE(5), value);
-  check(value == 0x800007FFu, "DUMP_SEC_PHASE field mask", fmt("0x%08X", value));
+  check(value == 0x80000707u, "DUMP_SEC_PHASE field mask", fmt("0x%08X", value));
+  check(track.write(LNT_DUMP_NH_PHASE(5), 20u) == Access::kRefused, "NH offset 20 refused");
+  check(track.write(LNT_DUMP_SEC_PHASE(5), 1800u) == Access::kRefused, "secondary offset 1800 refused");
   check(track.write(LNT_DUMP_BASE + 0x008, 0) == Access::kRefused, "unmapped dump offset refused");
   check(track.write(LNT_DUMP_QUEUE_LEVEL, 0) == Access::kRefused, "DUMP_QUEUE_LEVEL is read-only");
 
