@@ -1935,7 +1935,9 @@ integration, and a symbol record is written for each one while
   with ``E mod 10`` from 0 to 9.
 
 Only complete symbols are written, so the first symbol after a start or after
-bit sync is the first one that begins afterwards. A lost partial sum, or a
+bit sync is the first one that begins afterwards. The partial sum that holds
+the start sample never opens a symbol, even when the start falls on a symbol
+edge, because the start cuts into its first tick. A lost partial sum, or a
 change of the NH offset at a dump, abandons the symbol in progress.
 ``CH_MODE.SYM_EN`` and ``CH_TAG`` are read when a symbol completes. When the
 symbol output is stalled, partial sums wait in the engines' FIFOs, so a long

@@ -145,6 +145,7 @@ module lnt_dump_accum
   logic [NUM_CHANNELS-1:0][SEC_ENTRY_W-1:0] sec_entry_q;
   logic [NUM_CHANNELS-1:0] fresh_q;
   logic [NUM_CHANNELS-1:0] first_q;
+  logic [NUM_CHANNELS-1:0] opening_q;
   logic [NUM_CHANNELS-1:0][SYM_COUNT_W-1:0] sym_count_q;
   logic [NUM_CHANNELS-1:0] h1_choice_q;
   prompt_t [NUM_CHANNELS-1:0] h1_re_q;
@@ -446,7 +447,9 @@ module lnt_dump_accum
   assign d_sym_pos = d_sym_b1c ? d_r10 : d_nh_pos;
   assign d_sym_last_pos = d_sym_b1c ? POS_W'(SYM_B1C_LAST) : POS_W'(SYM_B1I_LAST);
   assign d_sym_count = sym_count_q[d_channel];
-  assign d_sym_start = d_sym_active && (d_sym_pos == '0) && !d_tag.half;
+  // The partial sum that holds the start sample never opens a symbol, even on
+  // a symbol edge, because the start cuts into its first tick.
+  assign d_sym_start = d_sym_active && (d_sym_pos == '0) && !d_tag.half && !opening_q[d_channel];
 
   // A symbol goes on only while its half-epochs come in order, so a lost
   // partial sum or an NH offset moved at a dump abandons it
@@ -471,6 +474,7 @@ module lnt_dump_accum
       sec_entry_q <= '0;
       fresh_q <= '0;
       first_q <= '0;
+      opening_q <= '0;
       sym_count_q <= '0;
       h1_choice_q <= '0;
     end else begin
@@ -482,11 +486,13 @@ module lnt_dump_accum
         if (d_init) begin
           fresh_q[d_channel] <= 1'b1;
           first_q[d_channel] <= 1'b1;
+          opening_q[d_channel] <= 1'b1;
           sym_count_q[d_channel] <= '0;
           h1_choice_q[d_channel] <= 1'b0;
         end else begin
           fresh_q[d_channel] <= d_tag.last;
           first_q[d_channel] <= first_q[d_channel] && !d_tag.last;
+          opening_q[d_channel] <= 1'b0;
           sym_count_q[d_channel] <= d_sym_count_next;
           if (!d_tag.half) begin
             h1_choice_q[d_channel] <= d_choice;

@@ -41,6 +41,9 @@ module lnt_nco
   logic [NUM_CHANNELS-1:0] gen_bump;
   logic [NUM_CHANNELS-1:0][INDEX_W-1:0] start_index;
   logic [NUM_CHANNELS-1:0] slewing_q;
+  logic [NUM_CHANNELS-1:0] slew_applying_q;
+  logic [NUM_CHANNELS-1:0] slew_applied_q;
+  logic [NUM_CHANNELS-1:0] slewing_status;
 
   // Per-channel inputs of the dump
   wipe_t [NUM_CHANNELS-1:0] phase_in;
@@ -242,7 +245,7 @@ module lnt_nco
       .run_state(run_state),
       .gen(gen),
       .start_late(start_late),
-      .slewing(slewing_q),
+      .slewing(slewing_status),
       .pending_fields(pending_fields),
       .host_shadow(host_shadow),
       .go_valid(go_valid),
@@ -288,20 +291,33 @@ module lnt_nco
       .done(latch.done)
   );
 
-  // SLEWING follows the slew count of each write-back, and a start clears it
+  // SLEWING follows the slew count of each write-back, and a start clears it.
+  // The dump clears a pending slew a few cycles before its write-back, so we
+  // report the slew being applied in between, to keep PENDING and SLEWING of
+  // one status read consistent.
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
       slewing_q <= '0;
+      slew_applying_q <= '0;
+      slew_applied_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
         if (go_valid && (go_channel == CHAN_W'(c))) begin
           slewing_q[c] <= 1'b0;
+          slew_applying_q[c] <= 1'b0;
         end else if (wb_write[c/NUM_SLOTS] && (wb_slot[c/NUM_SLOTS] == SLOT_W'(c % NUM_SLOTS))) begin
           slewing_q[c] <= wb_slewing[c/NUM_SLOTS];
+          slew_applying_q[c] <= 1'b0;
+        end else if (dump_valid[c/NUM_SLOTS] && (dump_slot[c/NUM_SLOTS] == SLOT_W'(c % NUM_SLOTS)) &&
+                     pending_fields[c][FIELD_SLEW]) begin
+          slew_applying_q[c] <= 1'b1;
+          slew_applied_q[c] <= pending[c].slew_count != '0;
         end
       end
     end
   end
+
+  assign slewing_status = (slew_applying_q & slew_applied_q) | (~slew_applying_q & slewing_q);
 
   // Counter increments
   always_ff @(posedge clk_core) begin
