@@ -24,7 +24,7 @@ TESTS = $(shell sed -e 's/#.*//' $(TEST_LIST) 2>/dev/null)
 UNIT_TESTS := code_mem_unit
 
 # Units whose mutants run in CI
-MUTANT_UNITS := lnt_smp_in lnt_regs lnt_code_mem
+MUTANT_UNITS := lnt_smp_in lnt_regs lnt_code_mem lnt_nco lnt_corr lnt_dump
 MUTANT_TIMEOUT ?= 300
 
 VERILATOR := verilator

@@ -30,6 +30,20 @@ UNITS = {
     "lnt_code_mem": [
         ("rtl/lnt_code_*.sv", "code_mem_unit"),
     ],
+    "lnt_nco": [
+        ("rtl/lnt_nco_shadow.sv", "shadow_timing"),
+        ("rtl/lnt_nco_start.sv", "restart"),
+        ("rtl/lnt_nco_regs.sv", "torn_update"),
+        ("rtl/lnt_nco_latch.sv", "epoch_coincide"),
+        ("rtl/lnt_nco*.sv", "corr_all_modes"),
+    ],
+    "lnt_corr": [
+        ("rtl/lnt_corr*.sv", "corr_all_modes"),
+    ],
+    "lnt_dump": [
+        ("rtl/lnt_dump_regs.sv", "bit_edge"),
+        ("rtl/lnt_dump*.sv", "corr_all_modes"),
+    ],
 }
 
 # Conditions are control logic, and so is an assignment to a target named
