@@ -1,1 +1,2 @@
 dv/tb/lnt_tb.sv
+dv/tb/lnt_tb_dump_mon.sv

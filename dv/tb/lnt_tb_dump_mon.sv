@@ -1,0 +1,209 @@
+// Correlator-path monitor: hands samples, integrations, symbols and epoch latches to the host
+module lnt_tb_dump_mon
+  import lnt_pkg::*;
+(
+    input logic   clk_core,
+    input logic   rst_core_n,
+          lnt_smp_if    smp,
+          lnt_intg_if   intg,
+          lnt_sym_if    sym,
+          lnt_latch_if  latch,
+          lnt_seqctl_if seqctl
+);
+  timeunit 1ps; timeprecision 1ps;
+
+  typedef longint unsigned wide_t;
+  typedef int unsigned word_t;
+
+  import "DPI-C" function bit lnt_tb_corr_active();
+  import "DPI-C" function void lnt_tb_corr_sample(
+    input longint unsigned now,
+    input longint unsigned index,
+    input int i,
+    input int q,
+    input bit epoch,
+    input bit blank,
+    input bit gap
+  );
+  import "DPI-C" function void lnt_tb_corr_sum(
+    input int k,
+    input int re,
+    input int im
+  );
+  import "DPI-C" function void lnt_tb_corr_intg(
+    input longint unsigned now,
+    input int channel,
+    input int gen,
+    input int epoch,
+    input int epochs,
+    input bit first,
+    input bit underrun,
+    input bit lost,
+    input longint fll_cross,
+    input longint fll_dot
+  );
+  import "DPI-C" function void lnt_tb_corr_sym(
+    input longint unsigned now,
+    input int channel,
+    input int gen,
+    input int epoch,
+    input int kind,
+    input int tag,
+    input int re,
+    input int im
+  );
+  import "DPI-C" function void lnt_tb_corr_latch_entry(
+    input int channel,
+    input bit active,
+    input int gen,
+    input int unsigned b1c_phase,
+    input int unsigned b1c_cycles,
+    input int unsigned b1c_freq,
+    input int unsigned b1i_phase,
+    input int unsigned b1i_cycles,
+    input int unsigned b1i_freq,
+    input int unsigned frac,
+    input int unsigned tick,
+    input int unsigned code_freq,
+    input int unsigned epoch
+  );
+  import "DPI-C" function void lnt_tb_corr_latch_done(
+    input longint unsigned now,
+    input longint unsigned index
+  );
+  import "DPI-C" function void lnt_tb_corr_monitor_error(input string message);
+  import "DPI-C" function void lnt_tb_corr_control(
+    output bit force_sequencer,
+    output int unsigned single_epoch,
+    output int unsigned pilot_confirmed
+  );
+
+  localparam int unsigned LATCH_TIMEOUT = 32;
+
+  // Delivered samples, integrations and symbols
+  always @(posedge clk_core) begin : streams
+    if (rst_core_n === 1'b1) begin
+      if (smp.valid === 1'b1 && smp.ready === 1'b1) begin
+        lnt_tb_corr_sample($time, wide_t'(smp.sample.index), int'(smp.sample.i),
+                           int'(smp.sample.q), smp.sample.epoch, smp.sample.blank,
+                           smp.sample.gap);
+      end
+
+      if (intg.valid === 1'b1 && intg.ready === 1'b1) begin
+        if ($isunknown(intg.intg)) begin
+          lnt_tb_corr_monitor_error("an integration carries unknown bits");
+        end
+        for (int unsigned k = 0; k < NUM_CORRELATORS; k++) begin
+          lnt_tb_corr_sum(int'(k), int'(intg.intg.sum_i[k]), int'(intg.intg.sum_q[k]));
+        end
+        lnt_tb_corr_intg($time, int'(intg.intg.channel), int'(intg.intg.gen),
+                         int'(intg.intg.epoch), int'(intg.intg.epochs), intg.intg.first,
+                         intg.intg.underrun, intg.intg.lost, longint'(intg.intg.fll_cross),
+                         longint'(intg.intg.fll_dot));
+      end
+
+      if (sym.valid === 1'b1 && sym.ready === 1'b1) begin
+        if ($isunknown(sym.sym)) begin
+          lnt_tb_corr_monitor_error("a symbol carries unknown bits");
+        end
+        lnt_tb_corr_sym($time, int'(sym.sym.channel), int'(sym.sym.gen), int'(sym.sym.epoch),
+                        int'(sym.sym.kind), int'(sym.sym.tag), int'(sym.sym.sum_i),
+                        int'(sym.sym.sum_q));
+      end
+    end
+  end
+
+  // Epoch latch banks. lnt_meas is not built, so the monitor reads the banks
+  // itself, one channel at a time, through the read port that lnt_top ties
+  // off. Forces change on the falling edge to stay clear of the sampling edge.
+  logic [INDEX_W-1:0] latch_index;
+  logic latch_read;
+  logic [CHAN_W-1:0] latch_channel;
+  int unsigned latch_wait;
+
+  initial begin : latch_reader
+    latch_read = 1'b0;
+    latch_channel = '0;
+    forever begin
+      @(posedge clk_core);
+      if (rst_core_n === 1'b1 && latch.epoch === 1'b1 && lnt_tb_corr_active()) begin
+        latch_index = latch.epoch_index;
+        @(negedge clk_core);
+        force latch.rd_en = latch_read;
+        force latch.rd_channel = latch_channel;
+        for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+          if (c != 0) @(negedge clk_core);
+          latch_read = 1'b1;
+          latch_channel = CHAN_W'(c);
+          @(posedge clk_core);
+          latch_wait = 0;
+          if (latch.rd_valid !== 1'b1) begin
+            @(negedge clk_core);
+            latch_read = 1'b0;
+            @(posedge clk_core);
+            while (latch.rd_valid !== 1'b1 && latch_wait < LATCH_TIMEOUT) begin
+              @(posedge clk_core);
+              latch_wait++;
+            end
+          end
+          if (latch.rd_valid !== 1'b1) begin
+            lnt_tb_corr_monitor_error("the epoch latch bank does not answer a read");
+          end else begin
+            if ($isunknown(latch.rd_data.active) ||
+                (latch.rd_data.active === 1'b1 && $isunknown(latch.rd_data))) begin
+              lnt_tb_corr_monitor_error("an epoch latch entry carries unknown bits");
+            end
+            lnt_tb_corr_latch_entry(int'(c), latch.rd_data.active, int'(latch.rd_data.gen),
+                                    latch.rd_data.b1c_phase, latch.rd_data.b1c_cycles,
+                                    latch.rd_data.b1c_freq, latch.rd_data.b1i_phase,
+                                    latch.rd_data.b1i_cycles, latch.rd_data.b1i_freq,
+                                    latch.rd_data.code_frac, word_t'(latch.rd_data.code_tick),
+                                    latch.rd_data.code_freq, word_t'(latch.rd_data.epoch));
+          end
+          @(negedge clk_core);
+          latch_read = 1'b0;
+        end
+        release latch.rd_en;
+        release latch.rd_channel;
+        lnt_tb_corr_latch_done($time, wide_t'(latch_index));
+      end
+    end
+  end
+
+  // Sequencer limits. lnt_chan_seq is not built, so a test that needs a
+  // confirmed pilot or a single-epoch state forces them here.
+  bit force_sequencer;
+  bit sequencer_forced;
+  /* verilator lint_off UNUSEDSIGNAL */
+  int unsigned single_epoch;
+  int unsigned pilot_confirmed;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  initial begin : sequencer
+    sequencer_forced = 1'b0;
+    forever begin
+      @(negedge clk_core);
+      lnt_tb_corr_control(force_sequencer, single_epoch, pilot_confirmed);
+      if (force_sequencer && !sequencer_forced) begin
+        force seqctl.single_epoch = single_epoch[NUM_CHANNELS-1:0];
+        force seqctl.pilot_confirmed = pilot_confirmed[NUM_CHANNELS-1:0];
+        sequencer_forced = 1'b1;
+      end else if (!force_sequencer && sequencer_forced) begin
+        release seqctl.single_epoch;
+        release seqctl.pilot_confirmed;
+        sequencer_forced = 1'b0;
+      end
+    end
+  end
+
+endmodule
+
+bind lnt_top lnt_tb_dump_mon u_tb_dump_mon (
+    .clk_core(clk_core),
+    .rst_core_n(rst_core_n),
+    .smp(smp_stream),
+    .intg(integrations),
+    .sym(symbols),
+    .latch(epoch_latch),
+    .seqctl(seqctl)
+);
