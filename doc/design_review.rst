@@ -4,7 +4,8 @@ Design review
 
 Each row is a failing case found when the plan was reviewed (R1 to R21) and in
 a second review of its later rules (S1 to S6), with its fix and the test or run
-that covers it. Tests marked "not built yet" are planned in the test plan.
+that covers it. Rows marked "not built yet" name tests planned in the test
+plan.
 
 .. list-table::
    :header-rows: 1
@@ -22,7 +23,8 @@ that covers it. Tests marked "not built yet" are planned in the test plan.
      - Each engine writes the slot's state into its own 8-entry flop latch bank
        in the slot's cycle, and the banks are copied to the lnt_meas RAM
        afterwards. An epoch during the copy is counted as an overrun.
-     - Not built yet. Planned: epoch_latch
+     - epoch_coincide (latched state of all 24 channels against the model
+       for the epoch sample). The copy into lnt_meas is not built yet.
    * - R2. Shadow words applied at the next epoch instead of the next dump.
        With N = 5 the update from the integration ending at epoch 25 took
        effect at epoch 26, and a code slew there split the next integration's
@@ -31,7 +33,7 @@ that covers it. Tests marked "not built yet" are planned in the test plan.
      - Shadows apply at the next dump. The loop filters and the floating-point
        loop model are designed for the one-integration transport delay, and
        lateness is measured against the next dump.
-     - Not built yet. Planned: shadow_timing
+     - shadow_timing (N = 5 and N = 20, commits swept around the dump)
    * - R3. A slew of -1 tick made as a phase jump at the epoch sample moves the
        tick count from 0 + f to 2045 + f. About 20 samples later a second
        epoch appears with a 20-sample partial sum, and the epoch counter and
@@ -41,7 +43,7 @@ that covers it. Tests marked "not built yet" are planned in the test plan.
      - A slew is a signed code-rate offset of at most half the tick rate, held
        for a counted number of samples from a dump. The code phase stays
        continuous and only moves forward.
-     - Not built yet. Planned: slew
+     - slew (both signs, across an epoch)
    * - R4. The engine writes slot k back L cycles after reading it. With
        L = 2, slots 6 and 7 are written back in cycles 8 and 9, the cycles
        first given to host access, so a restart of channel 7 written in
@@ -50,8 +52,8 @@ that covers it. Tests marked "not built yet" are planned in the test plan.
      - Host and loop access use the two cycles in which the write port is
        free, and a channel start commits its whole context in one write that
        replaces the slot's write-back.
-     - Not built yet. Planned: restart_slot, and the formal proof of the slot
-       scheduler
+     - restart (every slot position of one engine while the others carry
+       traffic). The formal proof of the slot scheduler is not run yet.
    * - R5. Channel 5 restarted in the middle of a half-epoch kept up to
        20,000 old samples in its accumulators under the new generation, and a
        stale loop write could apply the old satellite's +30 kHz to the new one
@@ -61,7 +63,8 @@ that covers it. Tests marked "not built yet" are planned in the test plan.
        counted. A start clears pending shadows, refills the three prefetch
        buffers before the start sample and makes the slot's first sample load
        its accumulators.
-     - Not built yet. Planned: restart_inflight
+     - restart (a stale host commit and an old partial sum in flight). A stale
+       loop write waits for lnt_loop.
    * - R6. The pilot secondary-code phase is learned while the PLL runs the
        two-quadrant discriminator, which may hold the carrier half a cycle
        off. Switching to four-quadrant then reads plus or minus pi and slips
@@ -106,19 +109,20 @@ that covers it. Tests marked "not built yet" are planned in the test plan.
      - Serious
      - Covered by the fixes of R3 (slews are rate offsets) and R5 (a start
        fills its buffers before the start sample).
-     - Not built yet. Planned: start_burst
+     - start_all_engine (all eight slots of one engine start together, chip
+       underruns read zero)
    * - R11. N = 8 after bit sync gives integrations that straddle the 20 ms
        B1I bit edge and cancel on a bit flip.
      - Minor
      - In modes with B1I data N must divide 20, and another value is refused.
        Integrations longer than one epoch start only after bit sync.
-     - axil (N = 8 refused in a B1I data mode). Not built yet: bit_edge (bit
-       transition mid-integration before bit sync)
+     - axil (N = 8 refused in a B1I data mode), bit_edge (bit transition
+       mid-integration, before and after NH sync)
    * - R12. A host NCO update spread over several registers, with a dump
        between the writes, ran a new carrier word with the old code word.
      - Minor
      - A commit write makes the pending set, and nothing applies before it.
-     - Not built yet. Planned: host_commit
+     - torn_update
    * - R13. With c = 0.2 T_s and s = 0.9 T_s, round(-0.7) = -1 gives a
        combined delay of -0.1 T_s at the start of the frame.
      - Minor
@@ -129,8 +133,8 @@ that covers it. Tests marked "not built yet" are planned in the test plan.
        lock, and the normalized discriminator becomes noise over noise.
      - Minor
      - The B1I spacing range is 1/16 to 1.5 chips.
-     - axil (register limits). Not built yet: spacing_ends (tracking at both
-       ends of the range)
+     - axil (register limits), spacing_limits (dumps at both ends of both
+       ranges). Tracking at the ends waits for the loops.
    * - R15. 24 channels that lose lock together meet a 4-entry acquisition
        queue.
      - Minor
@@ -180,8 +184,9 @@ that covers it. Tests marked "not built yet" are planned in the test plan.
      - A 32-entry table of 3-bit values, addressed with a specified per-channel
        LFSR dither that spreads over one table step. The model uses the same
        table and dither.
-     - Not built yet. Planned: zero_doppler (joint mode at 0 Hz apparent B1C
-       Doppler, full loop through the correlators)
+     - zero_doppler (dumps at 0 Hz apparent B1C Doppler bit-exact to the model,
+       which has the dither). The closed-loop bias measurement waits for the
+       loops. The model shows a residual bias of up to about 0.03 cycle.
    * - S2. A B1C pilot E-L spacing of 12/16 chip puts E and L at plus and minus
        3/8 chip, beyond the BOC(1,1) zeros at 1/3 chip. The DLL can then settle
        0.1875 chip from the peak, about 55 m.
@@ -198,7 +203,8 @@ that covers it. Tests marked "not built yet" are planned in the test plan.
        lnt_dump and lnt_loop report nothing in flight for the channel, then
        initializes their state, fills the prefetch buffers and commits the
        context at the start sample.
-     - Not built yet. Planned: restart_inflight
+     - restart (the old run's partial sums and a stale commit are in flight).
+       The loop's side waits for lnt_loop.
    * - S4. In BPSK-like mode the subcarrier loop is open and the B1I prompt
        phase is arbitrary. Bit sync on the sign of the prompt fails when the
        prompt sits near quadrature.
@@ -213,8 +219,8 @@ that covers it. Tests marked "not built yet" are planned in the test plan.
      - lnt_nco alone decides, takes a new N only at a dump, and marks the
        partial sum that closes an integration as last. lnt_dump closes on that
        flag.
-     - Not built yet. Planned: dump_wrap (N = 7 across the wrap, and N changed
-       while partial sums are queued)
+     - n7_wrap (N = 7 across the wrap). A change of N while partial sums are
+       queued is not tested yet.
    * - S6. One strong correlation peak, spread over neighboring hypotheses
        and Doppler bins, can fill the four-entry peak list and hide the real
        second peak, so the ratio test passes on a false detection.

@@ -8,8 +8,9 @@ comes from that model or from an independent calculation, never from the
 design. Where the model and the RTL disagree, the specification decides which
 one is fixed.
 
-So far the sample path and the register block are built, and their tests
-exist. Everything else below is planned and is marked so.
+So far the sample path, the register block and the correlator path (lnt_nco,
+lnt_code_mem, lnt_corr and lnt_dump) are built, and their tests exist.
+Everything else below is planned and is marked so.
 
 
 Reference model
@@ -53,11 +54,11 @@ machine.
      - Integer arithmetic of the three NCOs, the carrier tables with dither,
        replica derivation, E, P and L spacing, the noise PRBS, the nine
        correlators and the half-epoch partial sums, bit for bit
-     - Planned
+     - Exists
    * - Dump
      - Integration over N epochs on the closing flag, secondary-code wipe-off,
-       FLL half-sums, symbol sums
-     - Planned
+       FLL half-sums, symbol sums, epoch latch
+     - Exists
    * - Loop model
      - Discriminators, loop filters, NCO word formation and the channel
        sequencer in floating point, with the one-integration transport delay
@@ -123,7 +124,8 @@ Verilator does not check.
 Unit testbenches
 ----------------
 
-Only the hardest units get a bench of their own. All three are planned.
+Only the hardest units get a bench of their own. The code memory bench exists
+(code_mem_unit) and the others are planned.
 
 .. list-table::
    :header-rows: 1
@@ -131,9 +133,15 @@ Only the hardest units get a bench of their own. All three are planned.
 
    * - Bench
      - Contents
+   * - Code memory bench (code_mem_unit)
+     - lnt_code_mem alone: host access to both SRAMs and tables, chips of a
+       slot stream that walks the code at several rates and wraps at the code
+       end, refill priority under acquisition load, underruns on a jump, and
+       the start fill, against chips the bench computes from the codes it wrote
    * - NCO bench
-     - lnt_nco with lnt_code_mem, driven cycle by cycle, so that shadow writes
-       can be placed on exact cycles around a dump
+     - lnt_nco driven cycle by cycle, so that loop shadow writes, LATE_UPDATE,
+       the sequencer's limits on N and the latch read handshake can be reached
+       before lnt_loop, lnt_chan_seq and lnt_meas exist
    * - Acquisition bench
      - lnt_acq with a model of the code memory port, fed from the synthesizer
    * - Loop bench
@@ -194,6 +202,55 @@ These tests exist and are listed in the testbench's test list.
 As units land, reset_smp and reset_core are extended to run with channels
 tracking and DMA busy.
 
+Correlator path
+---------------
+
+These tests exist. Each compares every integration, symbol and latched state
+of the channels it runs with the model, bit for bit, and checks the loss
+counters at the end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Checks
+   * - corr_all_modes
+     - All 24 channels in the five modes, host-programmed NCO words, random
+       codes loaded through the register window, a composite signal with
+       several satellites and noise, over more than 5 ms
+   * - shadow_timing
+     - Host commits with N = 5 and N = 20, swept from 80 cycles before to 60
+       cycles after the dump round. The model checks the dump at which each
+       word takes effect (R2)
+   * - torn_update
+     - A five-field host update whose writes straddle a dump, or whose commit
+       meets it, applies whole or not at all (R12)
+   * - epoch_coincide
+     - A code epoch, a half-epoch and the measurement epoch in one sample, and
+       the latched state of every channel for that sample (R1)
+   * - slew
+     - Positive and negative slews across an epoch, and a running slew
+       replaced, with epoch counts and dumps against the model (R3)
+   * - restart
+     - A restart at every slot position of one engine while the other slots
+       carry traffic, with a stale host commit and an old partial sum in
+       flight (R4, R5, S3)
+   * - start_all_engine
+     - All eight slots of one engine start together, and CHIP_UNDERRUN stays
+       at zero (R10)
+   * - bit_edge
+     - A B1I bit transition in mid-integration before NH sync, and 20-epoch
+       integrations aligned to the bit edges after it (R11)
+   * - spacing_limits
+     - E-L spacing at 1/16 and 1.5 chips for B1I and at 1/16 and 1/2 chip for
+       B1C (R14)
+   * - n7_wrap
+     - N = 7 in B1C pilot mode across the 18,000-epoch wrap (S5)
+   * - zero_doppler
+     - A joint-mode channel at 0 Hz apparent B1C Doppler, with the dither of
+       S1 in the carrier tables
+
 Top-level tests, planned
 ------------------------
 
@@ -211,51 +268,25 @@ Top-level tests, planned
        measurement records against the model
    * - full_load
      - Targets 1 and 2 (below), and the record FIFO margin of review case R20
-   * - epoch_latch
-     - A measurement epoch with all 24 channels active. Every latched NCO
-       state matches the model for the same sample (R1)
-   * - epoch_coincide
-     - A code epoch, a dump and the measurement epoch in one sample
-   * - shadow_timing
-     - Loop and host writes with N = 5 and N = 20. The model checks the dump
-       at which each word takes effect, and LATE_UPDATE stays at zero (R2)
-   * - host_commit
-     - A host update spread over several registers with a dump between the
-       writes applies whole, at the first dump after the commit (R12)
-   * - slew
-     - Positive and negative slews, including across an epoch, with the epoch
-       count and the dumps against the model (R3)
-   * - restart_slot
-     - A restart at every slot position while the other slots carry traffic.
-       The neighbors' dumps are unchanged and the restarted channel matches
-       the model from its start sample (R4)
-   * - restart_inflight
-     - A restart while a loop update and a partial sum of the old run are in
-       flight. Nothing of the old run reaches the new run's dumps or loop
-       state, and the stale work is counted (R5, S3)
-   * - start_burst
-     - Simultaneous starts of all slots of one engine with CHIP_UNDERRUN at
-       zero (R10)
+   * - restart_loop
+     - A restart while a loop update of the old run is in flight. Nothing of
+       the old run reaches the new run's loop state, and the stale update is
+       counted (R5, S3)
    * - sec_phase
      - The pilot secondary-code phase written mid-run with the carrier locked
        both ways, and the half-cycle correction (R6)
-   * - bit_edge
-     - A B1I bit transition in the middle of an integration before bit sync,
-       and integrations aligned to bit edges after it (R11)
-   * - spacing_ends
+   * - spacing_track
      - Tracking at both ends of the B1I and B1C E-L spacing ranges (R14)
    * - sec_ram_full
      - 63 pilot secondary codes loaded, and a channel tracking on the last
        one (R16)
-   * - zero_doppler
+   * - zero_doppler_loop
      - Joint mode at 0 Hz apparent B1C Doppler, closed loop through the
        correlators, with the B1C carrier started 0.06 cycle off the true phase
        at 50 dB-Hz and 1 ms integration. After 100 epochs the mean combined
        delay error over the last 50 epochs must be below T_s/32 (S1)
-   * - dump_wrap
-     - N = 7 in B1C pilot mode across the 18,000-epoch wrap (the channel is
-       started a few epochs before it through the staged epoch register), and
-       N changed while partial sums are queued. Dumps match the model (S5)
+   * - n_change
+     - N changed while partial sums are queued. Dumps match the model (S5)
    * - code_write_live
      - A host write to a code that a channel is using, with the outcome the
        specification gives
@@ -400,33 +431,34 @@ Invariants and corner cases
      - Status
    * - Every sample enters each active channel's integration exactly once
      - Formal proof of the slot scheduler, the same property as SVA in the
-       lnt_nco checker, and bit-exact dumps in full_load. At the sample path,
-       smp_drift checks in-order delivery of every sample
-     - smp_drift exists, the rest is planned
+       lnt_nco checker, and bit-exact dumps in corr_all_modes and full_load.
+       At the sample path, smp_drift checks in-order delivery of every sample
+     - SVA, smp_drift and corr_all_modes exist. The proof and full_load are
+       planned
    * - NCO phases never jump outside a dump boundary
      - SVA in the lnt_nco checker (each phase advances by its frequency word
        except at the slot's dump sample), slew, and the latched phases of
-       full_load
-     - Planned
+       epoch_coincide and full_load
+     - SVA, slew and epoch_coincide exist. full_load is planned
    * - The combined delay is always within T_s/2 of the code delay
      - SVA in the lnt_meas checker, delay_combine, and the measurement records
        of full_load
      - Planned
    * - A code epoch, a dump and the measurement epoch fall in one sample
      - epoch_coincide
-     - Planned
+     - Exists
    * - A loop write lands in the cycle that a dump closes
      - nco_shadow_race, and a cover point in full_load
      - Planned
    * - A B1I bit transition falls mid-integration
      - bit_edge
-     - Planned
+     - Exists
    * - The code-minus-subcarrier delay is exactly half a subcarrier chip
      - delay_combine
      - Planned
    * - A channel is restarted while the other slots carry traffic
-     - restart_slot
-     - Planned
+     - restart
+     - Exists
    * - Each reset alone, in mid-traffic, with an access in the first cycle
        after it ends
      - reset_smp, reset_core
