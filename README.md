@@ -82,7 +82,7 @@ are none now.
 | result | make target |
 |---|---|
 | 2 model self-tests, 19 top-level tests in both simulators and 1 unit testbench in both simulators: 42 passed, 0 failed | `make test` |
-| synthesis lint of `lnt_top`: 0 errors, 27 warnings (reads past the end of 24-entry channel arrays, listed below) | `make elab` |
+| synthesis lint of `lnt_top`: 0 errors, 28 warnings (reads past the end of 24-entry channel arrays, listed below) | `make elab` |
 | 18 mutants of the six built units: 16 killed, 2 survivors waived with their reasons in the table (M010 equivalent by inspection, M015 on the partial-sum loss path, which no test reaches yet) | `make mutants` |
 | lint clean, every waiver with a reason | `make lint` |
 
@@ -105,7 +105,7 @@ not built.
 | Synthesis lint warns about reads past the end of 24-entry arrays in `lnt_dump` | channel indices come from partial-sum tags and never exceed 23, but the index width allows it |
 | The loop's shadow port, LATE_UPDATE, the sequencer's limits on N and the epoch-latch read handshake have no shipped test | they are reachable only once `lnt_loop`, `lnt_chan_seq` and `lnt_meas` exist, or from an NCO unit bench that is planned |
 | Two test hooks force signals inside `lnt_top`: the latch-bank read port (tied off while `lnt_meas` is missing) and `seqctl.pilot_confirmed` in n7_wrap | the units that drive them are not built; the hooks go when they land |
-| The test target takes about 15 minutes on 8 cores, over the 10-minute aim | the correlator-path tests run 5 ms of signal through all 24 channels in both simulators |
+| A CI run from a clean clone takes about 12 minutes on 8 cores, over the 10-minute aim, and will take longer on 2 cores | the correlator-path tests run 5 ms of signal through all 24 channels in both simulators |
 | The partial-sum loss path of `lnt_corr` (PSUM_OVERFLOW, LOST flags) has no test, and mutant M015 there survives under a waiver | the top level cannot stall `lnt_dump` until the record formatter and `lnt_disc` exist |
 | Each engine's partial-sum FIFO is 4,152 bits of flops, above the 4,096-bit line for flops | an 8-deep FIFO would leave a 128-row register-file macro mostly empty |
 | The code, secondary and dump-state memories use the behavioral RAM models | the mapping of the wrappers to the ASAP7 macros comes with synthesis |
