@@ -5,7 +5,10 @@ interface lnt_cfg_if;
   global_ctrl_t ctrl;
   chan_cfg_t [NUM_CHANNELS-1:0] chan;
 
-  modport source(output ctrl, output chan);
+  // IRQ status bit SAMPLE_GAP, the gap flag of measurement records
+  logic gap;
 
-  modport sink(input ctrl, input chan);
+  modport source(output ctrl, output chan, output gap);
+
+  modport sink(input ctrl, input chan, input gap);
 endinterface

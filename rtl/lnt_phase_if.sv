@@ -6,8 +6,11 @@ interface lnt_phase_if;
   logic [NUM_CHANNELS-1:0][NH_OFFSET_W-1:0] nh_offset;
   logic [NUM_CHANNELS-1:0] sec_valid;
   logic [NUM_CHANNELS-1:0][SEC_OFFSET_W-1:0] sec_offset;
+  logic [MAX_EPOCHS-1:0] nh_code;
 
-  modport source(output nh_valid, output nh_offset, output sec_valid, output sec_offset);
+  modport source(output nh_valid, output nh_offset, output sec_valid, output sec_offset,
+                 output nh_code);
 
-  modport sink(input nh_valid, input nh_offset, input sec_valid, input sec_offset);
+  modport sink(input nh_valid, input nh_offset, input sec_valid, input sec_offset,
+               input nh_code);
 endinterface

@@ -245,6 +245,27 @@ package lnt_pkg;
     CORR_NOISE = 4'd8
   } corr_e;
 
+  localparam int unsigned SLEW_COUNT_W = 16;
+  localparam int unsigned CN0_W = 16;
+  localparam int unsigned METRIC_W = 16;
+
+  // NCO words of one integration, set by lnt_nco on the partial sum that closes it
+  typedef struct packed {
+    // words in force during the integration, without slew offset
+    logic [FREQ_W-1:0] b1c_freq;
+    logic [FREQ_W-1:0] b1i_freq;
+    logic [FREQ_W-1:0] code_freq;
+    // slew and steps applied at the dump or start that began it, zero if none
+    logic signed [FREQ_W-1:0] slew_rate;
+    logic [SLEW_COUNT_W-1:0] slew_count;
+    logic step_b1c;
+    logic step_b1i;
+    // carrier words and length in force from the closing dump on
+    logic [FREQ_W-1:0] next_b1c_freq;
+    logic [FREQ_W-1:0] next_b1i_freq;
+    logic [EPOCHS_W-1:0] next_epochs;
+  } force_t;
+
   localparam int unsigned B1I_CHIP_W = 11;
   localparam int unsigned B1C_CHIP_W = 14;
   localparam int unsigned CARRIER_IDX_W = 5;
@@ -305,6 +326,8 @@ package lnt_pkg;
     logic boc6_p;
     logic prbs;
     chips_t chips;
+    // valid with push_last
+    force_t in_force;
   } slot_t;
 
   typedef logic signed [ACC_W-1:0] acc_t;
@@ -319,6 +342,8 @@ package lnt_pkg;
     logic underrun;
     logic lost;
     wipe_t wipe;
+    // valid with last
+    force_t in_force;
     acc_t [NUM_CORRELATORS-1:0] sum_i;
     acc_t [NUM_CORRELATORS-1:0] sum_q;
   } psum_t;
@@ -345,14 +370,102 @@ package lnt_pkg;
     logic [GEN_W-1:0] gen;
     logic [EPOCH_W-1:0] epoch;
     logic [EPOCHS_W-1:0] epochs;
+    mode_e mode;
     logic first;
     logic underrun;
     logic lost;
+    // phases of the closing partial sum and the words of the integration
+    wipe_t wipe;
+    force_t in_force;
     intg_sum_t [NUM_CORRELATORS-1:0] sum_i;
     intg_sum_t [NUM_CORRELATORS-1:0] sum_q;
     logic signed [FLL_W-1:0] fll_cross;
     logic signed [FLL_W-1:0] fll_dot;
   } intg_t;
+
+  // Angles in 2^-32 cycle, ratios with 2^31 for one
+  typedef logic signed [31:0] angle_t;
+  typedef logic signed [31:0] ratio_t;
+
+  // Discriminators of one integration, from lnt_disc to lnt_chan_seq
+  typedef struct packed {
+    logic [CHAN_W-1:0] channel;
+    logic [GEN_W-1:0] gen;
+    logic [EPOCH_W-1:0] epoch;
+    logic [EPOCHS_W-1:0] epochs;
+    mode_e mode;
+    logic first;
+    logic underrun;
+    logic lost;
+    wipe_t wipe;
+    force_t in_force;
+    // PLL prompt and type taken from the sequencer levels
+    logic pref_pilot;
+    logic pll_four_quadrant;
+    angle_t e_pll;
+    angle_t e_fll;
+    ratio_t dll;
+    angle_t e_sc_coherent;
+    angle_t e_sc_noncoherent;
+    logic [CN0_W-1:0] cn0;
+    logic signed [METRIC_W-1:0] pll_metric;
+    logic signed [METRIC_W-1:0] sc_metric;
+    // B1I prompt and combined pilot prompt, after secondary wipe-off
+    intg_sum_t prompt_i_re;
+    intg_sum_t prompt_i_im;
+    intg_sum_t prompt_c_re;
+    intg_sum_t prompt_c_im;
+  } disc_t;
+
+  // One loop update, from lnt_chan_seq to lnt_loop
+  typedef struct packed {
+    logic [CHAN_W-1:0] channel;
+    logic [GEN_W-1:0] gen;
+    logic [EPOCH_W-1:0] epoch;
+    logic [EPOCHS_W-1:0] epochs;
+    mode_e mode;
+    // sequencer state in which the integration ran, selects the profile
+    chan_state_e state;
+    logic first;
+    // clear in manual operation and for a channel the sequencer is stopping
+    logic commit;
+    logic sc_closed;
+    logic step_b1c;
+    angle_t e_pll;
+    angle_t e_fll;
+    ratio_t dll;
+    angle_t e_sc;
+    force_t in_force;
+  } loop_req_t;
+
+  // One measurement record, from lnt_meas to lnt_dma
+  localparam int unsigned COMB_INT_W = 29;
+
+  typedef struct packed {
+    logic [CHAN_W-1:0] channel;
+    logic [GEN_W-1:0] gen;
+    logic [EPOCH_W-1:0] epoch;
+    mode_e mode;
+    chan_state_e state;
+    logic [TAG_W-1:0] tag;
+    logic gap;
+    logic comb_valid;
+    logic pll_locked;
+    logic code_locked;
+    logic sc_locked;
+    logic [INDEX_W-1:0] index;
+    logic [CN0_W-1:0] cn0;
+    logic [FRAC_W-1:0] code_frac;
+    logic [TICK_W-1:0] code_tick;
+    logic [PHASE_W-1:0] b1c_phase;
+    logic [CYCLES_W-1:0] b1c_cycles;
+    logic [PHASE_W-1:0] b1i_phase;
+    logic [CYCLES_W-1:0] b1i_cycles;
+    logic [FRAC_W-1:0] comb_frac;
+    logic [COMB_INT_W-1:0] comb_int;
+    logic [FREQ_W-1:0] b1c_freq;
+    logic [FREQ_W-1:0] b1i_freq;
+  } meas_rec_t;
 
   // Shadow register fields written by lnt_loop
   typedef enum logic [2:0] {

@@ -30,11 +30,29 @@ module lnt_ram_1r1w #(
     end
   end
 
+  // A depth that is not a power of two leaves addresses without a word. The
+  // read then compares against each word, so it never indexes past the array,
+  // and an address without a word reads unknown.
+  logic [WIDTH-1:0] read_word;
+
+  if ((1 << $clog2(DEPTH)) == DEPTH) begin : g_read_direct
+    assign read_word = array_q[rd_addr];
+  end else begin : g_read_select
+    always_comb begin
+      read_word = 'x;
+      for (int unsigned a = 0; a < DEPTH; a++) begin
+        if (rd_addr == $clog2(DEPTH)'(a)) begin
+          read_word = array_q[a];
+        end
+      end
+    end
+  end
+
   // Read data goes unknown in a cycle without enable, as the macro's does. A
   // read of the word being written in the same cycle is undefined.
   always_ff @(posedge rd_clk) begin
     if (rd_enable) begin
-      rd_data <= array_q[rd_addr];
+      rd_data <= read_word;
     end else begin
       rd_data <= 'x;
     end

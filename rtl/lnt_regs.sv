@@ -510,6 +510,7 @@ module lnt_regs
   end
 
   assign cfg.ctrl = ctrl;
+  assign cfg.gap = irq_status[{1'b0, CNT_SAMPLE_GAP}];
 
   // Event inputs
   // Every input is registered here first, so the units' event logic and our counter adders sit

@@ -1,4 +1,4 @@
-// Per-channel sequencer state that limits the integration length in lnt_nco
+// Per-channel sequencer levels read by lnt_nco, lnt_dump and lnt_disc
 interface lnt_seqctl_if;
   import lnt_pkg::*;
 

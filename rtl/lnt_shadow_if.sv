@@ -6,7 +6,10 @@ interface lnt_shadow_if;
   logic ready;
   shadow_wr_t write;
 
-  modport source(output valid, input ready, output write);
+  // LOOP_F_TICK, which bounds the slew rate
+  logic [FREQ_W-1:0] f_tick;
 
-  modport sink(input valid, output ready, input write);
+  modport source(output valid, input ready, output write, output f_tick);
+
+  modport sink(input valid, output ready, input write, input f_tick);
 endinterface

@@ -8,6 +8,8 @@ interface lnt_start_if;
   logic [GEN_W-1:0] req_gen;
   mode_e req_mode;
   logic [TICK_W-1:0] req_tick;
+  logic [FREQ_W-1:0] req_b1c_freq;
+  logic [FREQ_W-1:0] req_b1i_freq;
 
   // each unit pulses its own acknowledge once the channel is drained and initialized
   logic dump_ack;
@@ -26,6 +28,8 @@ interface lnt_start_if;
       output req_gen,
       output req_mode,
       output req_tick,
+      output req_b1c_freq,
+      output req_b1i_freq,
       input dump_ack,
       input loop_ack,
       input code_ack,
@@ -41,6 +45,8 @@ interface lnt_start_if;
       input req_gen,
       input req_mode,
       input req_tick,
+      input req_b1c_freq,
+      input req_b1i_freq,
       output dump_ack
   );
 
@@ -50,6 +56,8 @@ interface lnt_start_if;
       input req_gen,
       input req_mode,
       input req_tick,
+      input req_b1c_freq,
+      input req_b1i_freq,
       output loop_ack
   );
 
@@ -59,6 +67,8 @@ interface lnt_start_if;
       input req_gen,
       input req_mode,
       input req_tick,
+      input req_b1c_freq,
+      input req_b1i_freq,
       output code_ack,
       output b1i_ok,
       output pilot_ok,
