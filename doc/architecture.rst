@@ -407,6 +407,17 @@ engine pushes the slot's nine sums, tagged with channel, generation and epoch
 count, into its partial-sum FIFO (8 entries, one per slot) and the next sample
 loads the accumulators instead of adding to them.
 
+The partial sum that closes an integration also reports the NCO words the
+integration ran on (force_t in the package). These are the base carrier and
+code words, the slew and half-cycle steps applied at the dump that began the
+integration, and the carrier words and length that the closing dump put in
+force. By the time the closing push goes out with the next sample, the dump has
+already replaced the words in the context. So at the dump we park the old words
+and the applied slew and steps in the push tags of the context, and the push
+record takes them from there, together with the new words. lnt_code_mem and
+lnt_corr pass them through to the partial sum. They are zero on every other
+record, so that they do not toggle along the slot pipeline.
+
 Channel start and restart
 -------------------------
 
@@ -430,6 +441,14 @@ B's start phase is being loaded, and a record of A's last integration that is
 still queued reaches lnt_loop after B's loop state has been initialized and
 overwrites it. Partial sums, records and shadow writes that carry an old
 generation are dropped and counted wherever they are met.
+
+The start request carries the three staged words copied at the GO, from which
+lnt_loop initializes its filters. The channel control interface shows the
+sequencer the RUN, START_LATE and GEN fields of NCO_STATUS, and takes its stop
+requests, one-cycle pulses that act exactly as a host STOP. When a stop pulse
+and a host GO for the same channel meet in one cycle, we apply the stop first
+and the GO second. The channel is then queued for the new start, and its
+generation advances by two.
 
 Code memory and prefetch
 ------------------------
@@ -473,6 +492,26 @@ seven.
 Completed integrations go into the dump queue of 32 records, which lnt_disc
 drains. The queue applies backpressure to lnt_dump, and a partial-sum FIFO or
 dump queue that overflows anyway is counted.
+
+Each integration record carries the mode the channel was started in, the
+secondary-code phases of its closing partial sum and the NCO words that the
+closing partial sum brought along. If that partial sum was lost at a full FIFO,
+the integration runs on and takes the words of the partial sum that finally
+closes it, so a record flagged LOST may report the words of its last part only.
+
+The head of the dump queue goes to two consumers. lnt_disc always takes it, and
+lnt_dma takes a copy as a dump record when ``CH_MODE.DUMP_REC_EN`` of the
+channel is 1 as the entry reaches the head. The two take the entry once each,
+in either order, and it leaves the queue when both are done. A start waits for
+the channel's entries to leave the queue, so it also waits for the dump records
+that lnt_dma has not yet taken. For example, a restart of channel 5 while
+lnt_dma stalls is acknowledged by lnt_dump only after the stalled dump record
+of channel 5 has been taken.
+
+The sequencer writes ``DUMP_NH_PHASE`` and ``DUMP_SEC_PHASE`` through a port of
+its own, without backpressure. A host write to the same register in the same
+cycle wins, and either write applies at the channel's next dump, as a host
+write always has.
 
 
 Loop path
@@ -564,11 +603,11 @@ that misses its dump applies at the next one and increments the late-update
 counter, which must stay at zero in normal operation.
 
 Code corrections are never phase jumps. A slew is a signed code-rate offset of
-at most half the nominal tick rate, held for a counted number of samples from a
-dump, so the phase stays continuous and only moves forward, no extra epoch can
-appear, and the prefetch buffers keep up. The one phase step in the design is
-the half-cycle carrier step of the ambiguity check below, and it too applies
-only at a dump.
+at most half of LOOP_F_TICK (the nominal tick rate after reset), held for a
+counted number of samples from a dump, so the phase stays continuous and only
+moves forward, no extra epoch can appear, and the prefetch buffers keep up.
+The one phase step in the design is the half-cycle carrier step of the
+ambiguity check below, and it too applies only at a dump.
 
 Load
 ----
@@ -731,9 +770,8 @@ and the channel contexts. Refused accesses get SLVERR and are counted.
 lnt_dma formats records into 64-bit words in a 1,024-entry record FIFO and
 writes two rings in system memory, one for measurements and one for symbols and
 optional full dump records. The worst burst during an 800-cycle stall of the
-AXI4 master (24 dump, symbol and measurement records each) is about 430 words at
-the smallest formats, so the specification fixes the formats and the FIFO keeps
-twice that. Each ring has a base, a size, a hardware write pointer and a host
+AXI4 master (24 dump, symbol and measurement records each) is 504 words with
+the formats the specification fixes, and the FIFO keeps twice that. Each ring has a base, a size, a hardware write pointer and a host
 read pointer. A full ring drops the record and counts it, and a write response
 error stops that ring and raises an interrupt until the host clears it.
 

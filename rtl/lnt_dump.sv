@@ -1,8 +1,9 @@
 // Integrate-and-dump unit. It drains the engines' partial sums, wipes the
 // secondary codes with the phases each partial sum is tagged with, and adds
 // them into per-channel integrations that close on the partial sum marked
-// last. Completed integrations wait in a 32-record queue for lnt_disc, and
-// symbols in a queue of their own. A channel start is acknowledged once the
+// last. Completed integrations wait in a 32-record queue, whose head goes to
+// lnt_disc and, for channels with dump records enabled, to lnt_dma as well.
+// Symbols have a queue of their own. A channel start is acknowledged once the
 // channel's state is initialized and none of its records is left in the queue.
 module lnt_dump
   import lnt_pkg::*;
@@ -12,10 +13,12 @@ module lnt_dump
 
     lnt_psum_if.sink       psum,
     lnt_intg_if.source     intg,
+    lnt_intg_if.source     dump_rec,
     lnt_sym_if.source      sym,
     lnt_cfg_if.sink        cfg,
     lnt_reg_if.slave       reg_bus,
     lnt_phase_if.source    phase,
+    lnt_phase_wr_if.sink   phase_wr,
     lnt_start_if.dump      start,
     lnt_chip_req_if.source sec_port,
     lnt_seqctl_if.sink     seqctl,
@@ -61,15 +64,28 @@ module lnt_dump
   logic init_done;
 
   logic [MAX_EPOCHS-1:0] nh_code;
+  logic [SEC_ENTRY_W-1:0] request_sec_entry;
+  logic [LEVEL_W-1:0] start_queued;
   logic intg_push;
   intg_t intg_record;
   logic intg_full;
   logic [LEVEL_W-1:0] intg_level;
   logic intg_load_valid;
   key_t intg_load;
+  logic [GEN_W-1:0] intg_load_gen;
+  logic intg_load_rec_en;
   logic intg_load_drop;
-  logic intg_pop;
   logic [NUM_CHANNELS-1:0][LEVEL_W-1:0] queued_q;
+
+  // Head of the dump queue and its two branches
+  logic head_valid;
+  intg_t head_record;
+  logic head_leave;
+  logic rec_need_q;
+  logic intg_done_q;
+  logic rec_done_q;
+  logic intg_take;
+  logic rec_take;
 
   logic sym_push;
   sym_t sym_record;
@@ -77,6 +93,7 @@ module lnt_dump
   logic sym_room;
   logic sym_load_valid;
   key_t sym_load;
+  logic [GEN_W-1:0] sym_load_gen;
   logic sym_load_drop;
 
   logic pipe_stale;
@@ -89,6 +106,7 @@ module lnt_dump
       .clk        (clk_core),
       .rst_n      (rst_core_n),
       .reg_bus    (reg_bus),
+      .phase_wr   (phase_wr),
       .queue_level(intg_level),
       .nh_code    (nh_code),
       .nh_valid   (phase.nh_valid),
@@ -96,6 +114,8 @@ module lnt_dump
       .sec_valid  (phase.sec_valid),
       .sec_offset (phase.sec_offset)
   );
+
+  assign phase.nh_code = nh_code;
 
   // Channel generations. The new one is taken as soon as a start is
   // requested, so old partial sums still queued are dropped from then on.
@@ -121,7 +141,7 @@ module lnt_dump
       !(acked_valid_q && (acked_channel_q == start.req_channel) && (acked_gen_q == start.req_gen));
   assign request_current = start.req_valid && (start.req_channel == start_channel_q) &&
       (start.req_gen == start_gen_q);
-  assign drained = (start_state_q == START_DRAIN) && (queued_q[start_channel_q] == '0);
+  assign drained = (start_state_q == START_DRAIN) && (start_queued == '0);
 
   // The acknowledge is given in the cycle the channel is found drained, so a
   // request withdrawn by a stop is never acknowledged
@@ -169,7 +189,31 @@ module lnt_dump
       start_channel_q <= start.req_channel;
       start_gen_q <= start.req_gen;
       start_mode_q <= start.req_mode;
-      start_sec_entry_q <= cfg.chan[start.req_channel].code_sec;
+      start_sec_entry_q <= request_sec_entry;
+    end
+  end
+
+  // Channel selects, by compare so that no read passes the end of an array
+  always_comb begin
+    request_sec_entry = '0;
+    start_queued = '0;
+    intg_load_gen = '0;
+    intg_load_rec_en = 1'b0;
+    sym_load_gen = '0;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      if (start.req_channel == CHAN_W'(c)) begin
+        request_sec_entry = cfg.chan[c].code_sec;
+      end
+      if (start_channel_q == CHAN_W'(c)) begin
+        start_queued = queued_q[c];
+      end
+      if (intg_load.channel == CHAN_W'(c)) begin
+        intg_load_gen = channel_gen[c];
+        intg_load_rec_en = cfg.chan[c].dump_rec_en;
+      end
+      if (sym_load.channel == CHAN_W'(c)) begin
+        sym_load_gen = channel_gen[c];
+      end
     end
   end
 
@@ -222,14 +266,44 @@ module lnt_dump
       .load_valid(intg_load_valid),
       .load_key  (intg_load),
       .load_drop (intg_load_drop),
-      .out_valid (intg.valid),
-      .out_ready (intg.ready),
-      .out_data  (intg.intg)
+      .out_valid (head_valid),
+      .out_ready (head_leave),
+      .out_data  (head_record)
   );
 
   assign intg_full = intg_level == LEVEL_W'(QUEUE_DEPTH);
-  assign intg_load_drop = intg_load_valid && (intg_load.gen != channel_gen[intg_load.channel]);
-  assign intg_pop = intg.valid && intg.ready;
+  assign intg_load_drop = intg_load_valid && (intg_load.gen != intg_load_gen);
+
+  // Fork at the head. Each branch takes the entry once, in either order, and
+  // the entry leaves when both are done. DUMP_REC_EN is read as the entry
+  // moves to the head, so the dump record offer is never withdrawn.
+  assign intg.valid = head_valid && !intg_done_q;
+  assign intg.intg = head_record;
+  assign dump_rec.valid = head_valid && rec_need_q && !rec_done_q;
+  assign dump_rec.intg = head_record;
+
+  assign intg_take = intg.valid && intg.ready;
+  assign rec_take = dump_rec.valid && dump_rec.ready;
+  assign head_leave = head_valid && (intg_done_q || intg_take) &&
+      (!rec_need_q || rec_done_q || rec_take);
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      rec_need_q  <= 1'b0;
+      intg_done_q <= 1'b0;
+      rec_done_q  <= 1'b0;
+    end else if (intg_load_valid && !intg_load_drop) begin
+      rec_need_q  <= intg_load_rec_en;
+      intg_done_q <= 1'b0;
+      rec_done_q  <= 1'b0;
+    end else if (head_leave) begin
+      intg_done_q <= 1'b0;
+      rec_done_q  <= 1'b0;
+    end else begin
+      intg_done_q <= intg_done_q || intg_take;
+      rec_done_q  <= rec_done_q || rec_take;
+    end
+  end
 
   // Records of each channel in the dump queue
   always_ff @(posedge clk_core) begin
@@ -239,7 +313,7 @@ module lnt_dump
       for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
         queued_q[c] <= queued_q[c] +
             LEVEL_W'(intg_push && (intg_record.channel == CHAN_W'(c))) -
-            LEVEL_W'(intg_pop && (intg.intg.channel == CHAN_W'(c))) -
+            LEVEL_W'(head_leave && (head_record.channel == CHAN_W'(c))) -
             LEVEL_W'(intg_load_drop && (intg_load.channel == CHAN_W'(c)));
       end
     end
@@ -264,7 +338,7 @@ module lnt_dump
       .out_data  (sym.sym)
   );
 
-  assign sym_load_drop = sym_load_valid && (sym_load.gen != channel_gen[sym_load.channel]);
+  assign sym_load_drop = sym_load_valid && (sym_load.gen != sym_load_gen);
   assign sym_room = sym_level <= SYM_LEVEL_W'(SYM_DEPTH - SYM_RESERVE);
 
   // Events

@@ -56,6 +56,9 @@ module lnt_dump_accum
   localparam int unsigned SYM_B1I_LAST = 19;
   localparam int unsigned SYM_B1C_LAST = 9;
   localparam int unsigned RR_W = 2;
+  localparam int unsigned CHANNEL_CODES = 2 ** CHAN_W;
+  localparam int unsigned ENGINE_CODES = 2 ** RR_W;
+  localparam int unsigned NH_POSITIONS = 2 ** POS_W;
 
   // 52429 / 2^19 is 1/10 to within 4e-7, so the quotient is exact below 18,000
   localparam logic [15:0] TENTH = 16'd52429;
@@ -76,6 +79,7 @@ module lnt_dump_accum
     logic last;
     logic underrun;
     wipe_t wipe;
+    force_t in_force;
   } tag_t;
 
 
@@ -151,32 +155,49 @@ module lnt_dump_accum
   prompt_t [NUM_CHANNELS-1:0] h1_re_q;
   prompt_t [NUM_CHANNELS-1:0] h1_im_q;
 
+  // The same, selected for the channel in each stage
+  logic [GEN_W-1:0] taken_gen;
+  mode_e a_mode;
+  logic c_reg_sec_valid;
+  logic [SEC_OFFSET_W-1:0] c_reg_sec_offset;
+  logic c_single_epoch;
+  logic c_h1_choice;
+  prompt_t c_h1_re;
+  prompt_t c_h1_im;
+  logic [SEC_ENTRY_W-1:0] d_sec_entry;
+  logic [SYM_COUNT_W-1:0] d_sym_count;
+  logic d_opening;
+  logic d_fresh;
+  logic d_first;
+
   //--------------------------------------------------------------------------
   // Entry
 
   logic stall;
-  logic [NUM_CHANNELS-1:0] busy;
+  logic [CHANNEL_CODES-1:0] busy;
   logic [NUM_CHANNELS-1:0] back_busy;
-  logic [NUM_ENGINES-1:0] candidate;
+  logic [ENGINE_CODES-1:0] candidate;
   logic [NUM_ENGINES-1:0] grant;
   logic [RR_W-1:0] rr_q;
   logic init_ok;
   logic take_psum;
   psum_t taken;
 
+  // Busy channels, over every channel code so that the lookups stay in range
   always_comb begin
-    busy = '0;
+    busy = CHANNEL_CODES'(back_busy);
     if (a_valid) busy[a_tag.channel] = 1'b1;
     if (b_valid) busy[b_tag.channel] = 1'b1;
     if (c_valid) busy[c_tag.channel] = 1'b1;
     if (d_valid) busy[d_tag.channel] = 1'b1;
-    busy = busy | back_busy;
   end
 
   assign init_ok = init_valid && !busy[init_channel] && !stall;
   assign init_accept = init_ok;
 
+  // Engine codes past the last engine are never candidates
   always_comb begin
+    candidate = '0;
     for (int unsigned e = 0; e < NUM_ENGINES; e++) begin
       candidate[e] = rst_n && psum.valid[e] && !busy[psum.psum[e].channel] && sym_room && !stall &&
           !init_ok;
@@ -206,6 +227,47 @@ module lnt_dump_accum
     for (int unsigned e = 1; e < NUM_ENGINES; e++) begin
       if (grant[e]) begin
         taken = psum.psum[e];
+      end
+    end
+  end
+
+  // Channel selects. Each compares against every channel, so that no read of
+  // a 24-entry array can pass its end.
+  always_comb begin
+    taken_gen = '0;
+    a_mode = MODE_OFF;
+    c_reg_sec_valid = 1'b0;
+    c_reg_sec_offset = '0;
+    c_single_epoch = 1'b0;
+    c_h1_choice = 1'b0;
+    c_h1_re = PROMPT_ZERO;
+    c_h1_im = PROMPT_ZERO;
+    d_sec_entry = '0;
+    d_sym_count = '0;
+    d_opening = 1'b0;
+    d_fresh = 1'b0;
+    d_first = 1'b0;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      if (taken.channel == CHAN_W'(c)) begin
+        taken_gen = channel_gen[c];
+      end
+      if (a_tag.channel == CHAN_W'(c)) begin
+        a_mode = mode_q[c];
+      end
+      if (c_tag.channel == CHAN_W'(c)) begin
+        c_reg_sec_valid = reg_sec_valid[c];
+        c_reg_sec_offset = reg_sec_offset[c];
+        c_single_epoch = single_epoch[c];
+        c_h1_choice = h1_choice_q[c];
+        c_h1_re = h1_re_q[c];
+        c_h1_im = h1_im_q[c];
+      end
+      if (d_tag.channel == CHAN_W'(c)) begin
+        d_sec_entry = sec_entry_q[c];
+        d_sym_count = sym_count_q[c];
+        d_opening = opening_q[c];
+        d_fresh = fresh_q[c];
+        d_first = first_q[c];
       end
     end
   end
@@ -255,9 +317,10 @@ module lnt_dump_accum
             half: taken.half,
             last: taken.last,
             underrun: taken.underrun,
-            wipe: taken.wipe
+            wipe: taken.wipe,
+            in_force: taken.in_force
         };
-        a_stale <= taken.gen != channel_gen[taken.channel];
+        a_stale <= taken.gen != taken_gen;
         a_lost <= taken.lost;
       end
       a_sum_i <= taken.sum_i;
@@ -284,7 +347,7 @@ module lnt_dump_accum
       b_lost <= a_lost;
       b_sum_i <= a_sum_i;
       b_sum_q <= a_sum_q;
-      b_mode <= mode_q[a_tag.channel];
+      b_mode <= a_mode;
       b_q10 <= a_q10;
       b_boc_re <= boc_term(a_sum_i[CORR_BOC6_P]);
       b_boc_im <= boc_term(a_sum_q[CORR_BOC6_P]);
@@ -338,18 +401,18 @@ module lnt_dump_accum
   assign c_sec_sum = SEC_SUM_W'(c_q10) + SEC_SUM_W'(c_tag.wipe.sec_offset);
 
   // After the last partial sum the next epoch runs on the phase register
-  assign c_ahead_offset = c_tag.last ? reg_sec_offset[c_tag.channel] : c_tag.wipe.sec_offset;
-  assign c_ahead_valid = c_tag.last ? reg_sec_valid[c_tag.channel] : c_tag.wipe.sec_valid;
+  assign c_ahead_offset = c_tag.last ? c_reg_sec_offset : c_tag.wipe.sec_offset;
+  assign c_ahead_valid = c_tag.last ? c_reg_sec_valid : c_tag.wipe.sec_valid;
   assign c_ahead_sum = SEC_SUM_W'(c_q10_next) + SEC_SUM_W'(c_ahead_offset);
 
   // The FLL prompt is chosen for each epoch with its first half
   always_comb begin
     if (c_tag.half) begin
-      c_choice = h1_choice_q[c_tag.channel];
+      c_choice = c_h1_choice;
     end else begin
       c_choice = (c_mode == MODE_B1C_PILOT) || (c_mode == MODE_B1C_DATA_PILOT) ||
           (((c_mode == MODE_B1I_BPSK_LIKE) || (c_mode == MODE_JOINT)) &&
-          !single_epoch[c_tag.channel]);
+          !c_single_epoch);
     end
   end
 
@@ -380,8 +443,8 @@ module lnt_dump_accum
           SEC_OFFSET_W'(c_ahead_sum - SEC_SUM_W'(SEC_PERIOD)) : SEC_OFFSET_W'(c_ahead_sum);
       d_lost <= c_lost;
       d_choice <= c_choice;
-      d_h1_re <= c_use_h1 ? h1_re_q[c_tag.channel] : PROMPT_ZERO;
-      d_h1_im <= c_use_h1 ? h1_im_q[c_tag.channel] : PROMPT_ZERO;
+      d_h1_re <= c_use_h1 ? c_h1_re : PROMPT_ZERO;
+      d_h1_im <= c_use_h1 ? c_h1_im : PROMPT_ZERO;
       d_h2_re <= c_choice ? c_pilot_re : prompt_t'(c_sum_i[CORR_B1I_P]);
       d_h2_im <= c_choice ? c_pilot_im : prompt_t'(c_sum_q[CORR_B1I_P]);
     end
@@ -399,13 +462,13 @@ module lnt_dump_accum
   logic d_advance;
   logic d_nh_negate;
   logic d_sec_negate;
+  logic [NH_POSITIONS-1:0] nh_code_all;
 
   logic d_sym_b1i;
   logic d_sym_b1c;
   logic d_sym_active;
   logic [POS_W-1:0] d_sym_pos;
   logic [POS_W-1:0] d_sym_last_pos;
-  logic [SYM_COUNT_W-1:0] d_sym_count;
   logic [SYM_COUNT_W-1:0] d_sym_count_next;
   logic d_sym_start;
   logic d_sym_continue;
@@ -423,7 +486,7 @@ module lnt_dump_accum
       .rst_n         (rst_n),
       .lookup_valid  (d_valid && !d_init),
       .lookup_channel(d_channel),
-      .lookup_entry  (sec_entry_q[d_channel]),
+      .lookup_entry  (d_sec_entry),
       .lookup_need   (d_sec_need),
       .lookup_index  (d_sec_index),
       .lookup_advance(d_advance),
@@ -437,7 +500,9 @@ module lnt_dump_accum
       .sec_port      (sec_port)
   );
 
-  assign d_nh_negate = mode_has_b1i_data(d_mode) && d_tag.wipe.nh_valid && nh_code[d_nh_pos];
+  // NH chips over every position code, so the read stays in range
+  assign nh_code_all = NH_POSITIONS'(nh_code);
+  assign d_nh_negate = mode_has_b1i_data(d_mode) && d_tag.wipe.nh_valid && nh_code_all[d_nh_pos];
   assign d_sec_negate = d_sec_need && sec_chip;
 
   // Symbols: B1I bits after NH sync, or B1C data symbols in mode 4
@@ -446,10 +511,9 @@ module lnt_dump_accum
   assign d_sym_active = d_sym_b1i || d_sym_b1c;
   assign d_sym_pos = d_sym_b1c ? d_r10 : d_nh_pos;
   assign d_sym_last_pos = d_sym_b1c ? POS_W'(SYM_B1C_LAST) : POS_W'(SYM_B1I_LAST);
-  assign d_sym_count = sym_count_q[d_channel];
   // The partial sum that holds the start sample never opens a symbol, even on
   // a symbol edge, because the start cuts into its first tick.
-  assign d_sym_start = d_sym_active && (d_sym_pos == '0) && !d_tag.half && !opening_q[d_channel];
+  assign d_sym_start = d_sym_active && (d_sym_pos == '0) && !d_tag.half && !d_opening;
 
   // A symbol goes on only while its half-epochs come in order, so a lost
   // partial sum or an NH offset moved at a dump abandons it
@@ -491,7 +555,7 @@ module lnt_dump_accum
           h1_choice_q[d_channel] <= 1'b0;
         end else begin
           fresh_q[d_channel] <= d_tag.last;
-          first_q[d_channel] <= first_q[d_channel] && !d_tag.last;
+          first_q[d_channel] <= d_first && !d_tag.last;
           opening_q[d_channel] <= 1'b0;
           sym_count_q[d_channel] <= d_sym_count_next;
           if (!d_tag.half) begin
@@ -526,12 +590,15 @@ module lnt_dump_accum
       .op_init       (d_init),
       .op_channel    (d_channel),
       .op_gen        (d_tag.gen),
+      .op_mode       (d_mode),
       .op_epoch      (d_tag.epoch),
       .op_last       (d_tag.last),
       .op_underrun   (d_tag.underrun),
+      .op_wipe       (d_tag.wipe),
+      .op_force      (d_tag.in_force),
       .op_lost       (d_lost),
-      .op_fresh      (fresh_q[d_channel]),
-      .op_first      (first_q[d_channel]),
+      .op_fresh      (d_fresh),
+      .op_first      (d_first),
       .op_fll_product(d_tag.half),
       .op_sym_kind   (d_sym_b1c),
       .op_sym_load   (d_sym_start),

@@ -1,4 +1,5 @@
-// Integrate-and-dump register window: NH code, queue level and the phase registers
+// Integrate-and-dump register window: NH code, queue level and the phase
+// registers, which the sequencer writes too
 module lnt_dump_regs
   import lnt_pkg::*;
 #(
@@ -7,7 +8,8 @@ module lnt_dump_regs
     input logic clk,
     input logic rst_n,
 
-    lnt_reg_if.slave reg_bus,
+    lnt_reg_if.slave     reg_bus,
+    lnt_phase_wr_if.sink phase_wr,
 
     input logic [LEVEL_W-1:0] queue_level,
 
@@ -65,6 +67,14 @@ module lnt_dump_regs
   logic write_valid;
   logic [SEC_OFFSET_W-1:0] write_sec_offset;
   logic [NH_OFFSET_W-1:0] write_nh_offset;
+  logic host_sec_write;
+  logic host_nh_write;
+  logic seq_sec_write;
+  logic seq_nh_write;
+  logic read_sec_valid;
+  logic [SEC_OFFSET_W-1:0] read_sec_offset;
+  logic read_nh_valid;
+  logic [NH_OFFSET_W-1:0] read_nh_offset;
   reg_data_t read_data;
 
   // Decode
@@ -104,7 +114,14 @@ module lnt_dump_regs
       (reg_bus.req_write && (!full_strobe || read_only || refused));
   assign write_ok = access && reg_bus.req_write && !error;
 
-  // Writable registers
+  // Phase writes of the host and of the sequencer
+  assign host_sec_write = write_ok && hit_sec_phase;
+  assign host_nh_write = write_ok && hit_nh_phase;
+  assign seq_sec_write = phase_wr.valid && !phase_wr.nh;
+  assign seq_nh_write = phase_wr.valid && phase_wr.nh;
+
+  // Writable registers. A host write to a phase register wins over a
+  // sequencer write to the same register in the same cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       nh_code <= NH_CODE_RESET;
@@ -112,17 +129,41 @@ module lnt_dump_regs
       nh_offset <= '0;
       sec_valid <= '0;
       sec_offset <= '0;
-    end else if (write_ok) begin
-      if (hit_nh_code) begin
+    end else begin
+      if (write_ok && hit_nh_code) begin
         nh_code <= reg_bus.req_wdata[MAX_EPOCHS-1:0];
       end
-      if (hit_sec_phase) begin
-        sec_valid[channel]  <= write_valid;
-        sec_offset[channel] <= write_sec_offset;
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        if (host_sec_write && (channel == CHAN_W'(c))) begin
+          sec_valid[c]  <= write_valid;
+          sec_offset[c] <= write_sec_offset;
+        end else if (seq_sec_write && (phase_wr.channel == CHAN_W'(c))) begin
+          sec_valid[c]  <= phase_wr.phase_valid;
+          sec_offset[c] <= phase_wr.offset;
+        end
+        if (host_nh_write && (channel == CHAN_W'(c))) begin
+          nh_valid[c]  <= write_valid;
+          nh_offset[c] <= write_nh_offset;
+        end else if (seq_nh_write && (phase_wr.channel == CHAN_W'(c))) begin
+          nh_valid[c]  <= phase_wr.phase_valid;
+          nh_offset[c] <= phase_wr.offset[NH_OFFSET_W-1:0];
+        end
       end
-      if (hit_nh_phase) begin
-        nh_valid[channel]  <= write_valid;
-        nh_offset[channel] <= write_nh_offset;
+    end
+  end
+
+  // Phase registers of the addressed channel
+  always_comb begin
+    read_sec_valid  = 1'b0;
+    read_sec_offset = '0;
+    read_nh_valid   = 1'b0;
+    read_nh_offset  = '0;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      if (channel == CHAN_W'(c)) begin
+        read_sec_valid  = sec_valid[c];
+        read_sec_offset = sec_offset[c];
+        read_nh_valid   = nh_valid[c];
+        read_nh_offset  = nh_offset[c];
       end
     end
   end
@@ -137,18 +178,10 @@ module lnt_dump_regs
       read_data = REG_DATA_W'(queue_level);
     end
     if (hit_sec_phase) begin
-      read_data = sec_phase_reg_t'{
-          valid: sec_valid[channel],
-          offset: sec_offset[channel],
-          default: '0
-      };
+      read_data = sec_phase_reg_t'{valid: read_sec_valid, offset: read_sec_offset, default: '0};
     end
     if (hit_nh_phase) begin
-      read_data = nh_phase_reg_t'{
-          valid: nh_valid[channel],
-          offset: nh_offset[channel],
-          default: '0
-      };
+      read_data = nh_phase_reg_t'{valid: read_nh_valid, offset: read_nh_offset, default: '0};
     end
   end
 

@@ -57,6 +57,10 @@ module lnt_dump_sec
   logic [NUM_CHANNELS-1:0][NUM_WAYS-1:0][CHIP_INDEX_W-1:0] tag_q;
   logic [NUM_CHANNELS-1:0][NUM_WAYS-1:0] chip_q;
 
+  way_state_e [NUM_WAYS-1:0] lookup_state;
+  logic [NUM_WAYS-1:0][CHIP_INDEX_W-1:0] lookup_tag;
+  logic [NUM_WAYS-1:0] lookup_chips;
+
   track_t [TRACK_DEPTH-1:0] track_q;
   logic [TRACK_PTR_W-1:0] track_wr_q;
   logic [TRACK_PTR_W-1:0] track_rd_q;
@@ -79,23 +83,34 @@ module lnt_dump_sec
   logic response;
   track_t response_track;
 
+  // Ways of the looked-up channel, selected by compare so the read stays in range
+  always_comb begin
+    lookup_state = '{default: WAY_EMPTY};
+    lookup_tag   = '0;
+    lookup_chips = '0;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      if (lookup_channel == CHAN_W'(c)) begin
+        lookup_state = state_q[c];
+        lookup_tag   = tag_q[c];
+        lookup_chips = chip_q[c];
+      end
+    end
+  end
+
   // Lookup
   always_comb begin
     for (int unsigned w = 0; w < NUM_WAYS; w++) begin
-      match_full[w] = (state_q[lookup_channel][w] == WAY_FULL) &&
-          (tag_q[lookup_channel][w] == lookup_index);
-      match_pending[w] = (state_q[lookup_channel][w] == WAY_PENDING) &&
-          (tag_q[lookup_channel][w] == lookup_index);
-      ahead_match[w] = (state_q[lookup_channel][w] != WAY_EMPTY) &&
-          (tag_q[lookup_channel][w] == ahead_index);
-      free_way[w] = state_q[lookup_channel][w] != WAY_PENDING;
+      match_full[w] = (lookup_state[w] == WAY_FULL) && (lookup_tag[w] == lookup_index);
+      match_pending[w] = (lookup_state[w] == WAY_PENDING) && (lookup_tag[w] == lookup_index);
+      ahead_match[w] = (lookup_state[w] != WAY_EMPTY) && (lookup_tag[w] == ahead_index);
+      free_way[w] = lookup_state[w] != WAY_PENDING;
       ahead_free[w] = free_way[w] && !(lookup_need && match_full[w]);
     end
   end
 
   assign hit_way = match_full[1];
   assign lookup_hit = |match_full;
-  assign lookup_chip = chip_q[lookup_channel][hit_way];
+  assign lookup_chip = lookup_chips[hit_way];
 
   // Read issue, a miss first and a read ahead only when the lookup advances
   assign can_issue = (!sec_port.req_valid || sec_port.req_ready) &&

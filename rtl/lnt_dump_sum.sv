@@ -15,9 +15,12 @@ module lnt_dump_sum
     input logic                              op_init,
     input logic        [         CHAN_W-1:0] op_channel,
     input logic        [          GEN_W-1:0] op_gen,
+    input mode_e                             op_mode,
     input logic        [        EPOCH_W-1:0] op_epoch,
     input logic                              op_last,
     input logic                              op_underrun,
+    input wipe_t                             op_wipe,
+    input force_t                            op_force,
     input logic                              op_lost,
     input logic                              op_fresh,
     input logic                              op_first,
@@ -72,9 +75,12 @@ module lnt_dump_sum
     logic init;
     logic [CHAN_W-1:0] channel;
     logic [GEN_W-1:0] gen;
+    mode_e mode;
     logic [EPOCH_W-1:0] epoch;
     logic last;
     logic underrun;
+    wipe_t wipe;
+    force_t in_force;
   } tag_t;
 
   typedef struct packed {
@@ -110,6 +116,9 @@ module lnt_dump_sum
   logic w_init;
   logic [CHAN_W-1:0] w_channel;
   logic [GEN_W-1:0] w_gen;
+  mode_e w_mode;
+  wipe_t w_wipe;
+  force_t w_force;
   logic [EPOCH_W-1:0] w_end_epoch;
   logic w_last;
   logic w_first;
@@ -161,9 +170,12 @@ module lnt_dump_sum
           init: op_init,
           channel: op_channel,
           gen: op_gen,
+          mode: op_mode,
           epoch: op_epoch,
           last: op_last,
-          underrun: op_underrun
+          underrun: op_underrun,
+          wipe: op_wipe,
+          in_force: op_force
       };
       e_flags <= flags_t'{
           fresh: op_fresh,
@@ -290,6 +302,9 @@ module lnt_dump_sum
       w_init <= f_tag.init;
       w_channel <= f_tag.channel;
       w_gen <= f_tag.gen;
+      w_mode <= f_tag.mode;
+      w_wipe <= f_tag.wipe;
+      w_force <= f_tag.in_force;
       w_end_epoch <= next_epoch(f_tag.epoch);
       w_last <= f_tag.last;
       w_first <= f_flags.first;
@@ -304,6 +319,20 @@ module lnt_dump_sum
   // Stage W: write-back, records and events
 
   logic w_psum;
+  logic w_sym_en;
+  logic [TAG_W-1:0] w_tag;
+
+  // Configuration of the written channel
+  always_comb begin
+    w_sym_en = 1'b0;
+    w_tag = '0;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      if (w_channel == CHAN_W'(c)) begin
+        w_sym_en = chan_cfg[c].sym_en;
+        w_tag = chan_cfg[c].tag;
+      end
+    end
+  end
 
   assign w_psum = w_valid && !w_init;
   assign init_done = w_valid && w_init;
@@ -315,22 +344,25 @@ module lnt_dump_sum
           gen: w_gen,
           epoch: w_end_epoch,
           epochs: w_epochs,
+          mode: w_mode,
           first: w_first,
           underrun: w_state.underrun,
           lost: w_state.lost,
+          wipe: w_wipe,
+          in_force: w_force,
           sum_i: w_state.sum_i,
           sum_q: w_state.sum_q,
           fll_cross: w_state.fll_cross,
           fll_dot: w_state.fll_dot
       };
 
-  assign sym_push = w_psum && w_sym_done && chan_cfg[w_channel].sym_en;
+  assign sym_push = w_psum && w_sym_done && w_sym_en;
   assign sym_record = sym_t'{
           channel: w_channel,
           gen: w_gen,
           epoch: w_end_epoch,
           kind: w_sym_kind,
-          tag: chan_cfg[w_channel].tag,
+          tag: w_tag,
           sum_i: w_state.sym_i,
           sum_q: w_state.sym_q
       };

@@ -18,6 +18,7 @@ module lnt_nco
     lnt_phase_if.sink   phase,
     lnt_seqctl_if.sink  seqctl,
     lnt_start_if.source start,
+    lnt_chanctl_if.nco  chanctl,
     lnt_latch_if.source latch,
     lnt_event_if.nco    events
 );
@@ -71,6 +72,8 @@ module lnt_nco
   mode_e go_mode;
   logic [TICK_W-1:0] go_tick;
   logic [INDEX_W-1:0] go_index;
+  logic [FREQ_W-1:0] go_b1c_freq;
+  logic [FREQ_W-1:0] go_b1i_freq;
   logic stop_valid;
   logic [CHAN_W-1:0] stop_channel;
   logic shd_wr_en;
@@ -203,8 +206,11 @@ module lnt_nco
       .go_mode(go_mode),
       .go_tick(go_tick),
       .go_index(go_index),
+      .go_b1c_freq(go_b1c_freq),
+      .go_b1i_freq(go_b1i_freq),
       .stop_valid(stop_valid),
       .stop_channel(stop_channel),
+      .chan_stop(chanctl.stop),
       .started_valid(started_valid),
       .started_slot(started_slot),
       .next_index(next_index),
@@ -213,6 +219,8 @@ module lnt_nco
       .req_gen(start.req_gen),
       .req_mode(start.req_mode),
       .req_tick(start.req_tick),
+      .req_b1c_freq(start.req_b1c_freq),
+      .req_b1i_freq(start.req_b1i_freq),
       .dump_ack(start.dump_ack),
       .loop_ack(start.loop_ack),
       .code_ack(start.code_ack),
@@ -242,6 +250,7 @@ module lnt_nco
       .b1i_ok(start.b1i_ok),
       .pilot_ok(start.pilot_ok),
       .data_ok(start.data_ok),
+      .f_tick(loop_shadow.f_tick),
       .run_state(run_state),
       .gen(gen),
       .start_late(start_late),
@@ -253,6 +262,8 @@ module lnt_nco
       .go_mode(go_mode),
       .go_tick(go_tick),
       .go_index(go_index),
+      .go_b1c_freq(go_b1c_freq),
+      .go_b1i_freq(go_b1i_freq),
       .stop_valid(stop_valid),
       .stop_channel(stop_channel),
       .shd_wr_en(shd_wr_en),
@@ -318,6 +329,20 @@ module lnt_nco
   end
 
   assign slewing_status = (slew_applying_q & slew_applied_q) | (~slew_applying_q & slewing_q);
+
+  // Run levels for the sequencer, as NCO_STATUS shows them
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      case (run_state[c])
+        RUN_STOPPED: chanctl.run[c] = STATUS_STOPPED;
+        RUN_RUNNING: chanctl.run[c] = STATUS_RUNNING;
+        default: chanctl.run[c] = STATUS_STARTING;
+      endcase
+    end
+  end
+
+  assign chanctl.start_late = start_late;
+  assign chanctl.gen = gen;
 
   // Counter increments
   always_ff @(posedge clk_core) begin

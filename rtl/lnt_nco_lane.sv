@@ -262,6 +262,21 @@ module lnt_nco_lane
     record.boc_l = b1c_tick_l[0];
     record.boc6_p = boc6_sum[FRAC_W];
     record.prbs = s1_q.prbs[0];
+
+    // Words of the closing push. The context already holds the words and
+    // length that the closing dump put in force.
+    if (record.push && s1_q.push.last) begin
+      record.in_force.b1c_freq = s1_q.push.b1c_freq;
+      record.in_force.b1i_freq = s1_q.push.b1i_freq;
+      record.in_force.code_freq = s1_q.push.code_freq;
+      record.in_force.slew_rate = signed'(s1_q.push.applied.slew_rate);
+      record.in_force.slew_count = s1_q.push.applied.slew_count;
+      record.in_force.step_b1c = s1_q.push.applied.step_b1c;
+      record.in_force.step_b1i = s1_q.push.applied.step_b1i;
+      record.in_force.next_b1c_freq = s1_q.b1c.freq;
+      record.in_force.next_b1i_freq = s1_q.b1i.freq;
+      record.in_force.next_epochs = s1_q.epochs_cur;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -354,8 +369,17 @@ module lnt_nco_lane
     update.push.wipe = s2_wipe_now_q;
     update.wipe = s2_wipe_now_q;
 
-    // New words, slew, length and phases take over from the next sample
+    // New words, slew, length and phases take over from the next sample. The
+    // words and applied set of the integration that ends go with its push.
     if (s2_dump_q) begin
+      update.push.b1c_freq = s2_q.b1c.freq;
+      update.push.b1i_freq = s2_q.b1i.freq;
+      update.push.code_freq = s2_q.code_freq;
+      update.push.applied = s2_q.applied;
+      update.applied.slew_rate = s2_fields_q[FIELD_SLEW] ? s2_shadow_q.slew_rate : '0;
+      update.applied.slew_count = s2_fields_q[FIELD_SLEW] ? s2_shadow_q.slew_count : '0;
+      update.applied.step_b1c = step_b1c;
+      update.applied.step_b1i = step_b1i;
       if (s2_fields_q[FIELD_B1C_FREQ]) begin
         update.b1c.freq = s2_shadow_q.b1c_freq;
       end

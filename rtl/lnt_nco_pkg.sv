@@ -5,7 +5,6 @@ package lnt_nco_pkg;
   // Widths that lnt_pkg leaves to the NCO
   localparam int unsigned EPOCH_TICK_W = 11;
   localparam int unsigned EPOCH_MOD_W = 5;
-  localparam int unsigned SLEW_COUNT_W = 16;
   localparam int unsigned DITHER_W = 16;
   localparam int unsigned PRBS_W = 15;
   localparam int unsigned STEP_W = 2;
@@ -29,11 +28,6 @@ package lnt_nco_pkg;
   // E-L offsets, a B1I sixteenth being 2^27 of a tick and a B1C sixteenth 2^28
   localparam int unsigned SPACING_B1I_LSB = 27;
   localparam int unsigned SPACING_B1C_LSB = 28;
-
-  // The slew limit is half of LOOP_F_TICK, which lives in the loop's window. We
-  // check against its reset value, the nominal 2.046 MHz tick rate.
-  localparam logic [FREQ_W-1:0] F_TICK_NOMINAL = 32'h0D18_2A99;
-  localparam logic [FREQ_W-1:0] SLEW_RATE_MAX = F_TICK_NOMINAL >> 1;
 
   // Shadow fields in the bit order of NCO_COMMIT.FIELDS and NCO_STATUS.PENDING
   localparam int unsigned NUM_FIELDS = 5;
@@ -94,13 +88,27 @@ package lnt_nco_pkg;
     logic [FREQ_W-1:0]   freq;
   } carrier_t;
 
-  // Tags of a half-epoch that ended, handed on with the next sample
+  // Slew and steps applied at the dump that began an integration
+  typedef struct packed {
+    logic [FREQ_W-1:0] slew_rate;
+    logic [SLEW_COUNT_W-1:0] slew_count;
+    logic step_b1c;
+    logic step_b1i;
+  } applied_t;
+
+  // Tags of a half-epoch that ended, handed on with the next sample. The words
+  // and the applied set are those of the integration that ended with it, so
+  // they are only set at a dump.
   typedef struct packed {
     logic due;
     logic [EPOCH_W-1:0] epoch;
     logic half;
     logic last;
     wipe_t wipe;
+    logic [FREQ_W-1:0] b1c_freq;
+    logic [FREQ_W-1:0] b1i_freq;
+    logic [FREQ_W-1:0] code_freq;
+    applied_t applied;
   } push_t;
 
   // Context of one channel, one entry of a lane's array
@@ -125,6 +133,7 @@ package lnt_nco_pkg;
     logic [EPOCHS_W-1:0] epochs_cur;
     logic end_next;
     wipe_t wipe;
+    applied_t applied;
     push_t push;
   } context_t;
 

@@ -26,6 +26,7 @@ module lnt_nco_regs
     input logic      [NUM_CHANNELS-1:0] b1i_ok,
     input logic      [NUM_CHANNELS-1:0] pilot_ok,
     input logic      [NUM_CHANNELS-1:0] data_ok,
+    input logic      [      FREQ_W-1:0] f_tick,
 
     // Channel state
     input run_e    [NUM_CHANNELS-1:0]            run_state,
@@ -41,6 +42,8 @@ module lnt_nco_regs
     output mode_e               go_mode,
     output logic  [ TICK_W-1:0] go_tick,
     output logic  [INDEX_W-1:0] go_index,
+    output logic  [ FREQ_W-1:0] go_b1c_freq,
+    output logic  [ FREQ_W-1:0] go_b1i_freq,
     output logic                stop_valid,
     output logic  [ CHAN_W-1:0] stop_channel,
 
@@ -269,7 +272,7 @@ module lnt_nco_regs
   assign channel_running = run_sel == RUN_RUNNING;
   assign channel_starting = run_sel inside {RUN_QUEUED, RUN_REQUEST, RUN_ARMED};
   assign slew_magnitude = wdata_q[FREQ_W-1] ? (~wdata_q + 1'b1) : wdata_q;
-  assign slew_refused = (offset_q == NCO_SHD_SLEW_RATE) && (slew_magnitude > SLEW_RATE_MAX);
+  assign slew_refused = (offset_q == NCO_SHD_SLEW_RATE) && (slew_magnitude > (f_tick >> 1));
   assign snap_hit = snap_valid_q && (snap_q.channel == channel_q) && (offset_q != NCO_B1C_PHASE);
 
   // Status word
@@ -552,6 +555,8 @@ module lnt_nco_regs
   assign go_mode = start_context_q.mode;
   assign go_tick = start_context_q.tick;
   assign go_index = staged_q.start_index;
+  assign go_b1c_freq = start_context_q.b1c.freq;
+  assign go_b1i_freq = start_context_q.b1i.freq;
 
   assign shd_wr_en = (state_q == REGS_DECODE) && mapped && write_q && is_shadow && !slew_refused;
   assign shd_wr_channel = channel_q;

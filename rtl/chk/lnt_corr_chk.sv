@@ -9,12 +9,14 @@ module lnt_corr_chk
     input logic rst_n,
 
     // Slot record
-    input logic              in_valid,
-    input logic              in_active,
-    input logic [SLOT_W-1:0] in_slot,
-    input logic [CHAN_W-1:0] in_channel,
-    input logic              in_load,
-    input logic              in_push,
+    input logic                in_valid,
+    input logic                in_active,
+    input logic   [SLOT_W-1:0] in_slot,
+    input logic   [CHAN_W-1:0] in_channel,
+    input logic                in_load,
+    input logic                in_push,
+    input logic                in_last,
+    input force_t              in_force,
 
     // Partial sums out
     input logic  out_valid,
@@ -23,13 +25,14 @@ module lnt_corr_chk
     input logic  overflow,
 
     // Write stage
-    input logic              write_valid,
-    input logic [SLOT_W-1:0] write_slot,
-    input logic              write_load,
-    input logic              push_request,
-    input logic              push_last,
-    input logic              push_lost,
-    input logic              fifo_ready
+    input logic                write_valid,
+    input logic   [SLOT_W-1:0] write_slot,
+    input logic                write_load,
+    input logic                push_request,
+    input logic                push_last,
+    input force_t              push_force,
+    input logic                push_lost,
+    input logic                fifo_ready
 );
 
   logic in_take;
@@ -46,6 +49,8 @@ module lnt_corr_chk
   logic [PUSH_LATENCY-1:0] take_history_q;
   logic [PUSH_LATENCY-1:0] push_history_q;
   logic [PUSH_LATENCY-1:0][SLOT_W-1:0] slot_history_q;
+  logic [PUSH_LATENCY-1:0] last_history_q;
+  force_t [PUSH_LATENCY-1:0] force_history_q;
   logic [PUSH_LATENCY-1:0] slot_seen;
   psum_t held_psum_q;
 
@@ -57,9 +62,13 @@ module lnt_corr_chk
       take_history_q <= {take_history_q[PUSH_LATENCY-2:0], in_take};
       push_history_q <= {push_history_q[PUSH_LATENCY-2:0], take_push};
     end
-    slot_history_q[0] <= in_slot;
+    slot_history_q[0]  <= in_slot;
+    last_history_q[0]  <= in_last;
+    force_history_q[0] <= in_force;
     for (int unsigned d = 1; d < PUSH_LATENCY; d++) begin
-      slot_history_q[d] <= slot_history_q[d-1];
+      slot_history_q[d]  <= slot_history_q[d-1];
+      last_history_q[d]  <= last_history_q[d-1];
+      force_history_q[d] <= force_history_q[d-1];
     end
     held_psum_q <= out_psum;
   end
@@ -98,6 +107,15 @@ module lnt_corr_chk
   a_push_has_record :
   assert property (@(posedge clk) disable iff (!rst_n)
       push_request |-> push_history_q[PUSH_LATENCY-1]);
+
+  // A closing push carries the words of the record that asked for it
+  a_push_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_request |-> push_last == last_history_q[PUSH_LATENCY-1]);
+
+  a_push_force :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_request && push_last |-> push_force == force_history_q[PUSH_LATENCY-1]);
 
   // A push meeting a full FIFO is counted, and nothing else is
   a_lost_counted :

@@ -1,5 +1,6 @@
-// Assertions on lnt_dump: handshakes, the dump queue, the start handshake, and
-// the fate of every partial sum against an own generation model
+// Assertions on lnt_dump: handshakes, the dump queue and its fork to the
+// discriminator and the dump records, the start handshake, the phase register
+// writes, and the fate of every partial sum against an own generation model
 module lnt_dump_chk
   import lnt_pkg::*;
 #(
@@ -25,6 +26,9 @@ module lnt_dump_chk
     input logic  intg_valid,
     input logic  intg_ready,
     input intg_t intg,
+    input logic  rec_valid,
+    input logic  rec_ready,
+    input intg_t rec,
     input logic  sym_valid,
     input logic  sym_ready,
     input sym_t  sym,
@@ -51,10 +55,37 @@ module lnt_dump_chk
     input logic                queue_overflow,
     input logic  [LEVEL_W-1:0] queue_level,
     input logic                queue_drop,
-    input logic  [ CHAN_W-1:0] queue_drop_channel
+    input logic  [ CHAN_W-1:0] queue_drop_channel,
+
+    // Head of the dump queue
+    input logic                         load_valid,
+    input logic      [      CHAN_W-1:0] load_channel,
+    input logic                         head_valid,
+    input logic                         head_leave,
+    input logic      [      CHAN_W-1:0] head_channel,
+    input chan_cfg_t [NUM_CHANNELS-1:0] chan_cfg,
+
+    // Phase registers, the host's writes and the sequencer's
+    input logic                                      phase_wr_valid,
+    input logic [      CHAN_W-1:0]                   phase_wr_channel,
+    input logic                                      phase_wr_nh,
+    input logic                                      phase_wr_phase_valid,
+    input logic [SEC_OFFSET_W-1:0]                   phase_wr_offset,
+    input logic                                      host_sec_write,
+    input logic                                      host_nh_write,
+    input logic [      CHAN_W-1:0]                   host_channel,
+    input logic                                      host_phase_valid,
+    input logic [SEC_OFFSET_W-1:0]                   host_sec_offset,
+    input logic [ NH_OFFSET_W-1:0]                   host_nh_offset,
+    input logic [NUM_CHANNELS-1:0]                   nh_valid,
+    input logic [NUM_CHANNELS-1:0][ NH_OFFSET_W-1:0] nh_offset,
+    input logic [NUM_CHANNELS-1:0]                   sec_valid,
+    input logic [NUM_CHANNELS-1:0][SEC_OFFSET_W-1:0] sec_offset
 );
 
   localparam int unsigned BOARD_DEPTH = 64;
+  localparam int unsigned NH_OFFSET_MAX = MAX_EPOCHS - 1;
+  localparam int unsigned SEC_OFFSET_MAX = 1799;
 
   typedef struct packed {
     logic [CHAN_W-1:0] channel;
@@ -89,7 +120,28 @@ module lnt_dump_chk
   logic current;
   expect_t entry;
   logic intg_pop;
+  logic rec_pop;
   logic sec_issue;
+
+  // Own copy of the fork state of the entry at the head
+  logic head_need_q;
+  logic head_intg_q;
+  logic head_rec_q;
+  intg_t head_taken_q;
+  logic head_done;
+
+  // Last record of each channel that went to the discriminator
+  logic [NUM_CHANNELS-1:0] prev_valid_q;
+  intg_t prev_q[NUM_CHANNELS];
+  logic [EPOCH_W:0] intg_start;
+  logic [EPOCH_W-1:0] intg_start_epoch;
+  logic follows_prev;
+
+  // Phase register writes per channel
+  logic [NUM_CHANNELS-1:0] host_sec_hit;
+  logic [NUM_CHANNELS-1:0] host_nh_hit;
+  logic [NUM_CHANNELS-1:0] seq_sec_hit;
+  logic [NUM_CHANNELS-1:0] seq_nh_hit;
 
   function automatic logic [EPOCH_W-1:0] end_of(logic [EPOCH_W-1:0] epoch);
     return (epoch == EPOCH_W'(EPOCHS_PER_FRAME - 1)) ? '0 : epoch + 1'b1;
@@ -120,6 +172,7 @@ module lnt_dump_chk
           accepted: cycle_q
       };
   assign intg_pop = intg_valid && intg_ready;
+  assign rec_pop = rec_valid && rec_ready;
   assign sym_pop = sym_valid && sym_ready;
   assign new_request = start_valid && (gen_model_q[start_channel] != start_gen);
   assign sec_issue = sec_req_valid && sec_req_ready;
@@ -131,6 +184,7 @@ module lnt_dump_chk
       acked_q <= '0;
       intg_old_ok_q <= '0;
       sym_old_ok_q <= '0;
+      prev_valid_q <= '0;
       writes_in_q <= 0;
       writes_out_q <= 0;
       records_in_q <= 0;
@@ -152,6 +206,8 @@ module lnt_dump_chk
       // still leave, since valid is never withdrawn
       if (intg_pop) begin
         intg_old_ok_q[intg.channel] <= 1'b0;
+        prev_valid_q[intg.channel] <= 1'b1;
+        prev_q[intg.channel] <= intg;
       end
       if (sym_pop) begin
         sym_old_ok_q[sym.channel] <= 1'b0;
@@ -180,11 +236,175 @@ module lnt_dump_chk
       end
       for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
         queued_q[c] <= queued_q[c] + int'(queue_push && (queue_record.channel == CHAN_W'(c))) -
-            int'(intg_pop && (intg.channel == CHAN_W'(c))) -
+            int'(head_leave && (head_channel == CHAN_W'(c))) -
             int'(queue_drop && (queue_drop_channel == CHAN_W'(c)));
       end
       outstanding_q <= outstanding_q + int'(sec_issue) - int'(sec_rsp_valid);
     end
+  end
+
+  // Fork at the head of the dump queue
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_need_q <= 1'b0;
+      head_intg_q <= 1'b0;
+      head_rec_q  <= 1'b0;
+    end else if (load_valid && !queue_drop) begin
+      head_need_q <= chan_cfg[load_channel].dump_rec_en;
+      head_intg_q <= 1'b0;
+      head_rec_q  <= 1'b0;
+    end else if (head_leave) begin
+      head_intg_q <= 1'b0;
+      head_rec_q  <= 1'b0;
+    end else begin
+      head_intg_q <= head_intg_q || intg_pop;
+      head_rec_q  <= head_rec_q || rec_pop;
+    end
+    if (intg_pop && !head_rec_q) begin
+      head_taken_q <= intg;
+    end else if (rec_pop && !head_intg_q) begin
+      head_taken_q <= rec;
+    end
+  end
+
+  assign head_done = (head_intg_q || intg_pop) && (!head_need_q || head_rec_q || rec_pop);
+
+  a_fork_intg_once :
+  assert property (@(posedge clk) disable iff (!rst_n) intg_valid |-> head_valid && !head_intg_q);
+
+  a_fork_rec_once :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> head_valid && !head_rec_q);
+
+  a_fork_rec_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> head_need_q);
+
+  a_fork_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |->
+      (intg_valid || head_intg_q) && (rec_valid || head_rec_q || !head_need_q));
+
+  a_fork_same_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rec_pop && head_intg_q |-> rec == head_taken_q) and
+      (intg_pop && head_rec_q |-> intg == head_taken_q));
+
+  a_fork_leave :
+  assert property (@(posedge clk) disable iff (!rst_n) head_leave |-> head_valid && head_done);
+
+  a_fork_leave_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid && head_done |-> head_leave);
+
+  a_rec_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid && !rec_ready |=> rec_valid && $stable(
+      rec
+  ));
+
+  a_rec_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rec_valid));
+
+  a_rec_known :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> !$isunknown(rec));
+
+  a_no_old_dump_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_pop && acked_q[rec.channel] |-> rec.gen == acked_gen_q[rec.channel]);
+
+  c_rec_before_intg :
+  cover property (@(posedge clk) disable iff (!rst_n) rec_pop && !intg_pop && !head_intg_q);
+
+  c_intg_before_rec :
+  cover property (@(posedge clk) disable iff (!rst_n) intg_pop && !rec_pop && head_need_q);
+
+  // Words in force. Unless an integration was lost or merged, each one runs on
+  // the words and within the length that the previous dump of its channel put
+  // in force.
+  assign intg_start = {1'b0, intg.epoch} - (EPOCH_W + 1)'(intg.epochs);
+  assign intg_start_epoch = intg_start[EPOCH_W] ?
+      EPOCH_W'(intg_start + (EPOCH_W + 1)'(EPOCHS_PER_FRAME)) : EPOCH_W'(intg_start);
+  assign follows_prev = prev_valid_q[intg.channel] && (prev_q[intg.channel].gen == intg.gen) &&
+      (prev_q[intg.channel].epoch == intg_start_epoch) && !intg.lost && !intg.first;
+
+  a_words_follow :
+  assert property (@(posedge clk) disable iff (!rst_n) intg_pop && follows_prev |->
+      (intg.in_force.b1c_freq == prev_q[intg.channel].in_force.next_b1c_freq) &&
+      (intg.in_force.b1i_freq == prev_q[intg.channel].in_force.next_b1i_freq) &&
+      (intg.epochs <= prev_q[intg.channel].in_force.next_epochs));
+
+  c_words_follow :
+  cover property (@(posedge clk) disable iff (!rst_n) intg_pop && follows_prev &&
+      (intg.in_force.b1c_freq != prev_q[intg.channel].in_force.b1c_freq));
+
+  // Phase registers: a sequencer write lands unless the host writes the same
+  // register in that cycle, and the sequencer writes only valid offsets
+  a_phase_wr_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(phase_wr_valid));
+
+  a_phase_wr_known :
+  assert property (@(posedge clk) disable iff (!rst_n) phase_wr_valid |-> !$isunknown(
+      {phase_wr_channel, phase_wr_nh, phase_wr_phase_valid, phase_wr_offset}
+  ));
+
+  a_phase_wr_range :
+  assert property (@(posedge clk) disable iff (!rst_n) phase_wr_valid |->
+      (phase_wr_channel < CHAN_W'(NUM_CHANNELS)) && (!phase_wr_phase_valid ||
+      (phase_wr_nh ? (phase_wr_offset <= SEC_OFFSET_W'(NH_OFFSET_MAX)) :
+       (phase_wr_offset <= SEC_OFFSET_W'(SEC_OFFSET_MAX)))));
+
+  // Writes of each channel's registers. The hits are kept at module level,
+  // because Verilator mixes up nets declared inside a generate loop when
+  // concurrent assertions read them.
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      host_sec_hit[c] = host_sec_write && (host_channel == CHAN_W'(c));
+      host_nh_hit[c]  = host_nh_write && (host_channel == CHAN_W'(c));
+      seq_sec_hit[c]  = phase_wr_valid && !phase_wr_nh && (phase_wr_channel == CHAN_W'(c));
+      seq_nh_hit[c]   = phase_wr_valid && phase_wr_nh && (phase_wr_channel == CHAN_W'(c));
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_phase
+    a_sec_host :
+    assert property (@(posedge clk) disable iff (!rst_n) host_sec_hit[c] |=> (sec_valid[c] == $past(
+        host_phase_valid
+    )) && (sec_offset[c] == $past(
+        host_sec_offset
+    )));
+
+    a_sec_seq :
+    assert property (@(posedge clk) disable iff (!rst_n) seq_sec_hit[c] && !host_sec_hit[c] |=>
+        (sec_valid[c] == $past(
+        phase_wr_phase_valid
+    )) && (sec_offset[c] == $past(
+        phase_wr_offset
+    )));
+
+    a_nh_host :
+    assert property (@(posedge clk) disable iff (!rst_n) host_nh_hit[c] |=> (nh_valid[c] == $past(
+        host_phase_valid
+    )) && (nh_offset[c] == $past(
+        host_nh_offset
+    )));
+
+    a_nh_seq :
+    assert property (@(posedge clk) disable iff (!rst_n) seq_nh_hit[c] && !host_nh_hit[c] |=>
+        (nh_valid[c] == $past(
+        phase_wr_phase_valid
+    )) && (nh_offset[c] == $past(
+        phase_wr_offset[NH_OFFSET_W-1:0]
+    )));
+
+    a_phase_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !host_sec_hit[c] && !host_nh_hit[c] && !seq_sec_hit[c] && !seq_nh_hit[c] |=>
+        $stable(
+        sec_valid[c]
+    ) && $stable(
+        sec_offset[c]
+    ) && $stable(
+        nh_valid[c]
+    ) && $stable(
+        nh_offset[c]
+    ));
   end
 
   // Partial sums: one taken at a time, only when offered

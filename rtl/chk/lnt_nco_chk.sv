@@ -1,4 +1,4 @@
-// Assertions on the slot schedule, channel starts and shadows of lnt_nco
+// Assertions on the slot schedule, channel starts, stops and shadows of lnt_nco
 module lnt_nco_chk
   import lnt_pkg::*;
   import lnt_nco_pkg::*;
@@ -20,6 +20,7 @@ module lnt_nco_chk
 
     // Channel state
     input run_e [NUM_CHANNELS-1:0] run_state,
+    input logic [NUM_CHANNELS-1:0][GEN_W-1:0] gen,
     input logic [NUM_CHANNELS-1:0] gen_bump,
     input logic [NUM_CHANNELS-1:0] running,
     input logic [NUM_CHANNELS-1:0] armed,
@@ -29,6 +30,8 @@ module lnt_nco_chk
     input logic [CHAN_W-1:0] req_channel,
     input logic [ GEN_W-1:0] req_gen,
     input logic [TICK_W-1:0] req_tick,
+    input logic [FREQ_W-1:0] req_b1c_freq,
+    input logic [FREQ_W-1:0] req_b1i_freq,
     input logic              dump_ack,
     input logic              loop_ack,
     input logic              code_ack,
@@ -36,6 +39,15 @@ module lnt_nco_chk
     // Context write ports
     input logic [NUM_ENGINES-1:0] ctx_wr_grant,
     input logic                   go_valid,
+    input logic [     CHAN_W-1:0] go_channel,
+    input logic                   track_en,
+
+    // Sequencer levels and stops
+    input logic [NUM_CHANNELS-1:0][1:0] chanctl_run,
+    input logic [NUM_CHANNELS-1:0] chanctl_start_late,
+    input logic [NUM_CHANNELS-1:0][GEN_W-1:0] chanctl_gen,
+    input logic [NUM_CHANNELS-1:0] start_late,
+    input logic [NUM_CHANNELS-1:0] chan_stop,
 
     // Shadows
     input fields_t    [NUM_CHANNELS-1:0]             pending_fields,
@@ -71,6 +83,8 @@ module lnt_nco_chk
   logic [NUM_CHANNELS-1:0] loop_commit_hit;
   fields_t [NUM_CHANNELS-1:0] fields_set;
   logic [NUM_CHANNELS-1:0] request_state;
+  logic [NUM_CHANNELS-1:0] go_hit;
+  logic [NUM_CHANNELS-1:0][1:0] run_expected;
   logic hs_dump_q;
   logic hs_loop_q;
   logic hs_code_q;
@@ -105,6 +119,12 @@ module lnt_nco_chk
           ((loop_apply && (loop_write.channel == CHAN_W'(c))) ?
            loop_write.data[COMMIT_FIELDS_LSB+:NUM_FIELDS] : '0);
       request_state[c] = run_state[c] == RUN_REQUEST;
+      go_hit[c] = go_valid && (go_channel == CHAN_W'(c));
+      case (run_state[c])
+        RUN_STOPPED: run_expected[c] = STATUS_STOPPED;
+        RUN_RUNNING: run_expected[c] = STATUS_RUNNING;
+        default: run_expected[c] = STATUS_STARTING;
+      endcase
     end
     for (int unsigned e = 0; e < NUM_ENGINES; e++) begin
       if (slot_valid[e] && slot_record[e].active) begin
@@ -187,6 +207,36 @@ module lnt_nco_chk
 
     c_start :
     cover property (disable iff (!rst_n) $rose(running[c]));
+
+    // The sequencer sees the run state, generation and late flag of NCO_STATUS
+    a_chanctl_levels :
+    assert property (disable iff (!rst_n) chanctl_run[c] == run_expected[c] &&
+        chanctl_gen[c] == gen[c] && chanctl_start_late[c] == start_late[c]);
+
+    // A stop pulse acts as a host STOP, and a GO in the same cycle follows it
+    a_stop_pulse :
+    assert property (disable iff (!rst_n)
+        chan_stop[c] && (run_state[c] != RUN_STOPPED) && !go_hit[c] |=>
+        (run_state[c] == RUN_STOPPED) && (gen[c] == $past(
+        gen[c]
+    ) + 1'b1));
+
+    a_stop_then_go :
+    assert property (disable iff (!rst_n)
+        chan_stop[c] && (run_state[c] != RUN_STOPPED) && go_hit[c] && track_en |=>
+        (run_state[c] == RUN_QUEUED) && (gen[c] == $past(
+        gen[c]
+    ) + GEN_W'(2'd2)));
+
+    a_stop_of_stopped :
+    assert property (disable iff (!rst_n)
+        chan_stop[c] && (run_state[c] == RUN_STOPPED) && !go_hit[c] && track_en |=>
+        (run_state[c] == RUN_STOPPED) && $stable(
+        gen[c]
+    ));
+
+    c_stop_pulse :
+    cover property (disable iff (!rst_n) chan_stop[c] && (run_state[c] != RUN_STOPPED));
   end
 
   // One start at a time, held until every unit has acknowledged it
@@ -214,6 +264,8 @@ module lnt_nco_chk
       req_gen
   ) && $stable(
       req_tick
+  ) && $stable(
+      {req_b1c_freq, req_b1i_freq}
   ));
 
   a_request_gap :

@@ -1,6 +1,7 @@
 // Assertions on one NCO lane. Every write-back is the context read two
-// stages earlier advanced by exactly one sample, and words, slews and steps
-// change only at the slot's dump.
+// stages earlier advanced by exactly one sample, words, slews and steps
+// change only at the slot's dump, and a closing push reports the words of
+// the integration it closes.
 module lnt_nco_lane_chk
   import lnt_pkg::*;
   import lnt_nco_pkg::*;
@@ -31,7 +32,14 @@ module lnt_nco_lane_chk
     input logic host_wr_en,
     input logic host_wr_grant,
     input logic host_rd_grant,
-    input logic rd_valid
+    input logic rd_valid,
+
+    // Slot record
+    input logic                slot_valid,
+    input logic   [SLOT_W-1:0] slot_index,
+    input logic                slot_push,
+    input logic                slot_push_last,
+    input force_t              slot_force
 );
 
   localparam int unsigned STAGES = 2;
@@ -48,8 +56,22 @@ module lnt_nco_lane_chk
     context_t old;
   } track_t;
 
+  // Words and applied set of an integration
+  typedef struct packed {
+    logic [FREQ_W-1:0] b1c_freq;
+    logic [FREQ_W-1:0] b1i_freq;
+    logic [FREQ_W-1:0] code_freq;
+    applied_t applied;
+  } words_t;
+
   track_t track_q[STAGES];
   track_t t3;
+  words_t [NUM_SLOTS-1:0] running_q;
+  words_t [NUM_SLOTS-1:0] closed_q;
+  logic [NUM_SLOTS-1:0][EPOCHS_W-1:0] next_epochs_q;
+  words_t running_base;
+  applied_t applied_expected;
+  words_t closed_seen;
   logic [63:0] b1c_expected;
   logic [63:0] b1i_expected;
   logic [FRAC_W:0] code_sum;
@@ -125,6 +147,71 @@ module lnt_nco_lane_chk
       slew_count_expected = t3.shadow.slew_count;
     end
   end
+
+  // Words of each slot's running integration and of the one that closed at
+  // its last dump, followed from the write-backs
+  always_comb begin
+    running_base = running_q[t3.slot];
+    if (t3.start) begin
+      running_base = '{
+          b1c_freq: t3.old.b1c.freq,
+          b1i_freq: t3.old.b1i.freq,
+          code_freq: t3.old.code_freq,
+          applied: '0
+      };
+    end
+    applied_expected = '0;
+    if (t3.fields[FIELD_SLEW]) begin
+      applied_expected.slew_rate  = t3.shadow.slew_rate;
+      applied_expected.slew_count = t3.shadow.slew_count;
+    end
+    applied_expected.step_b1c = t3.fields[FIELD_STEP] && t3.shadow.step[STEP_B1C];
+    applied_expected.step_b1i = t3.fields[FIELD_STEP] && t3.shadow.step[STEP_B1I];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running_q <= '0;
+      closed_q <= '0;
+      next_epochs_q <= '0;
+    end else if (s3_alive) begin
+      running_q[t3.slot] <= running_base;
+      if (t3.dump) begin
+        closed_q[t3.slot] <= running_base;
+        running_q[t3.slot] <= '{
+            b1c_freq: write_back.b1c.freq,
+            b1i_freq: write_back.b1i.freq,
+            code_freq: write_back.code_freq,
+            applied: applied_expected
+        };
+        next_epochs_q[t3.slot] <= write_back.epochs_cur;
+      end
+    end
+  end
+
+  assign closed_seen = '{
+          b1c_freq: slot_force.b1c_freq,
+          b1i_freq: slot_force.b1i_freq,
+          code_freq: slot_force.code_freq,
+          applied: '{
+              slew_rate: unsigned'(slot_force.slew_rate),
+              slew_count: slot_force.slew_count,
+              step_b1c: slot_force.step_b1c,
+              step_b1i: slot_force.step_b1i
+          }
+      };
+
+  // The closing push carries the words of its integration and those in force after it
+  a_closing_words :
+  assert property (disable iff (!rst_n) slot_valid && slot_push && slot_push_last |->
+      closed_seen == closed_q[slot_index] &&
+      slot_force.next_b1c_freq == running_q[slot_index].b1c_freq &&
+      slot_force.next_b1i_freq == running_q[slot_index].b1i_freq &&
+      slot_force.next_epochs == next_epochs_q[slot_index]);
+
+  a_applied_kept :
+  assert property (disable iff (!rst_n) s3_alive && !t3.dump && !t3.start |->
+      write_back.applied == t3.old.applied);
 
   // Write-back follows every live read exactly once, unless a stop or restart came between
   a_write_back_follows :
