@@ -1,0 +1,299 @@
+=======================
+lnt_disc discriminators
+=======================
+
+lnt_disc turns every integration that lnt_dump completes into one
+discriminator record for the channel sequencer. The record carries the PLL,
+FLL, DLL and subcarrier errors, C/N0 and the two lock metrics, together with the
+integration's own fields and its wiped prompts. All angles, magnitudes and
+ratios come from one pipelined CORDIC that accepts a vector every cycle. The
+powers are exact integer squares, and the smoothed lock sums of each channel
+are kept exactly in a RAM.
+
+A record may start only in phase 0 of a free-running 16-cycle period. From
+then on every step of the record happens at a fixed offset, and the offsets of
+the CORDIC issues are all different modulo 16. Two records are always a whole
+number of periods apart, so they never ask for the CORDIC, the power unit or
+the smoothing chain in the same cycle, and we need no arbitration. A record's
+results collect in one of four slots and leave in the order the integrations
+came in.
+
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Port
+     - Type
+     - Use
+   * - clk_core, rst_core_n
+     - input
+     - Core clock and synchronous reset
+   * - intg
+     - lnt_intg_if.sink
+     - Integrations from lnt_dump
+   * - disc
+     - lnt_disc_if.source
+     - Discriminator records to lnt_chan_seq
+   * - seqctl
+     - lnt_seqctl_if.sink
+     - single_epoch and pilot_confirmed of every channel
+   * - reg_bus
+     - lnt_reg_if.slave
+     - The discriminator register window at 0x05000
+
+
+Operation
+=========
+
+Start and front end
+-------------------
+
+A record starts when the period is in phase 0, an integration is offered and
+the next slot is free. The integration is not copied. We read it in place on
+offsets 0 to 3 while the source holds it, and take it (ready high) on offset 3.
+This saves an input register of nearly 1,000 bits and is safe because a
+valid/ready source must hold its data until it is taken.
+
+The sequencer levels are sampled in the start cycle, three cycles before the
+take. They only change when the sequencer handles the channel's previous
+record, which left this unit at least an epoch earlier, so the difference can
+not be seen at the ports. The start cycle fixes the PLL prompt (pref_pilot), the
+PLL type (pll_four_quadrant) and the DLL code as the specification's source
+table gives them.
+
+The combined pilot prompt is formed in two cycles, first 3 P_boc6 and then
+``P_pilot +- (3 P_boc6) >>> 3``. It is kept at 33 bits because its magnitude can
+reach 1.375 x 2^31. The record carries its low 32 bits as prompt_c_re and
+prompt_c_im.
+
+Schedule
+--------
+
+Offsets count from the cycle after the start. The table lists the shared units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 48
+
+   * - Offset
+     - Step
+     - Result
+   * - 0
+     - CORDIC: B1I prompt. Power: B1I prompt
+     - Four- and two-quadrant angle of P_I, at 25
+   * - 1
+     - CORDIC: early sum. Power: noise sum
+     - Magnitude of E, at 26
+   * - 2
+     - CORDIC: late sum. Power: combined pilot prompt
+     - Magnitude of L, at 27
+   * - 3
+     - CORDIC: FLL cross and dot. Integration taken
+     - e_fll, at 28
+   * - 4
+     - CORDIC: combined pilot prompt
+     - Angle of P_C, e_pll and e_sc_noncoherent, at 29
+   * - 10
+     - State RAM read
+     - Smoothed sums of the channel, held from 12
+   * - 12 to 16
+     - Smoothing chain, one sum per cycle
+     - Updated sums at 17 to 21
+   * - 18, 21
+     - Level of Nbar, then of Pbar - Nbar
+     - C/N0 at 31
+   * - 21
+     - CORDIC: Ibar / Pbar
+     - pll_metric, at 46
+   * - 22
+     - CORDIC: Jbar / Kbar. State RAM write
+     - sc_metric, at 47
+   * - 28
+     - CORDIC: (abs E - abs L) / (abs E + abs L)
+     - dll, at 53
+
+The CORDIC issues use the residues 0 to 6 and 12 of the period. The package
+lnt_disc_pkg holds the issue offsets, and an elaboration check refuses a set
+of offsets that collide. The last result is written on offset 53, so the
+record is offered on offset 54, 55 cycles after the start.
+
+Slots and backpressure
+----------------------
+
+The context of a record (its fields, flags and prompts) is written into its
+slot at the take, and each result is written into the slot named by the tag
+that travels with it through the CORDIC. A flag per result marks the slot
+complete. The oldest slot is offered once it is complete, and a slot is freed
+when its record is taken. None of the pipelines ever stalls. When lnt_chan_seq
+holds ready low, the slots fill and new records simply do not start. Four slots
+cover the 55-cycle latency at one record per period.
+
+
+CORDIC
+======
+
+The CORDIC works in vectoring mode, circular for angles and magnitudes and
+linear for ratios. Its inputs are 66-bit signed values, wide enough for the
+64-bit FLL sums and the smoothed powers.
+
+Scaling
+   In the first three stages the vector is shifted by a power of two so that
+   the larger of its components has its leading one at bit 29 of a 34-bit
+   working word. The leading-zero count is taken from the OR of the one's
+   complement magnitudes, which needs no adder. An issue may add a hint to this
+   OR. The early and late sums each carry the other as the hint, so both are
+   scaled alike and their magnitudes can be compared.
+
+Fold
+   A vector with negative x is negated. Its angle starts at half a cycle, and a
+   ratio is unchanged.
+
+Iterations
+   Twenty stages drive y to zero, with one add on each of x, y and z per
+   stage. The angle steps are atan(2^-i) in 2^-32 cycle, and the linear steps
+   are 2^(31-i) in ratio units.
+
+Format
+   The output stage gives the four-quadrant angle, the two-quadrant angle, the
+   saturated ratio and the magnitude (with the CORDIC gain of 1.6468, which
+   cancels in D). Vectors on an axis get their exact angle, a zero vector gives
+   0, and a zero denominator gives a ratio of 0. The two-quadrant angle turns
+   the four-quadrant one by half a cycle when Re < 0, which is a flip of bit
+   31, and clamps the result to a quarter cycle so that the CORDIC error can
+   not carry it over the edge.
+
+The non-coherent subcarrier error needs no extra hardware. For a 32-bit angle
+difference x, ``w(x) = x - round(2x)/2`` is bits 30 to 0 of x, sign-extended.
+For example x = 0x4000_0000 (a quarter cycle) gives 0xC000_0000, minus a
+quarter, as the range [-1/4, 1/4) asks.
+
+
+Powers, lock sums and C/N0
+==========================
+
+The power unit takes one complex prompt per cycle and gives ``re^2 + im^2``
+and ``re^2 - im^2`` exactly. Each 32-bit magnitude is split into 16-bit halves,
+and its square is put together from three 16x16 partial products, the middle
+one entering twice. The low and high words of each square are added in
+separate stages, and the 66-bit sum and difference take two more, so every
+stage holds at most one add of about 33 bits.
+
+The noise power against the pilot prompt is scaled as ``n + ((9 n) >> 6)``,
+which equals ``(73 n) >> 6`` exactly.
+
+The five smoothed sums of a channel (Nbar, Pbar, Kbar, Ibar, Jbar) are 66-bit
+values in one 330-bit word of a 24-word lnt_ram_1r1w. A record reads the word
+on offset 10, runs the five sums one per cycle through a chain of subtract,
+arithmetic shift by SH and add, and writes the word back on offset 22. A record
+with first = 1 feeds zero as the old sum and skips the shift, so the chain
+loads the new value. Records of one channel are at least an epoch apart, so a
+read never meets a pending write of the same channel.
+
+C/N0 is formed as a difference of two levels, so no division is needed and
+its range is not limited.
+
+::
+
+   C/N0 = L(Pbar - Nbar) - L(Nbar) + 30 dB - 10 log10(N) + CN0_SCALE / 256
+
+``L(x) = 10 log10(x)`` comes from the leading-one position e and the next 16
+bits f, as ``e x 10 log10(2) + T(f)``. T is a 32-segment table of
+``10 log10(1 + f)`` with linear interpolation, whose error is below 10^-3 dB.
+10 log10(N) comes from a table over N. The sum is kept in 2^-16 dB, rounded to
+1/256 dB and saturated. The record gets 0 when Pbar is not above Nbar, and
+0xFFFF when Nbar is 0 and Pbar is above it.
+
+The metrics are the ratios Ibar / Pbar and Jbar / Kbar from the CORDIC, rounded
+to the nearest 1/32768 and saturated at 32767.
+
+
+Number formats
+==============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Quantity
+     - Format
+   * - e_pll, e_fll, e_sc_coherent, e_sc_noncoherent
+     - Signed 32 bits, 2^-32 cycle
+   * - dll
+     - Signed 32 bits, 2^31 stands for 1, saturated at 2^31 - 1
+   * - cn0
+     - Unsigned 16 bits, 1/256 dB-Hz
+   * - pll_metric, sc_metric
+     - Signed 16 bits, 1/32768
+   * - Smoothed sums
+     - Signed 66 bits, exact
+   * - Levels inside the C/N0 path
+     - 2^-16 dB
+
+
+Registers
+=========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 8 12 48
+
+   * - Address
+     - Register
+     - Access
+     - Reset
+     - Fields
+   * - 0x05000
+     - DISC_CN0_SCALE
+     - RW
+     - 0
+     - ``[15:0]`` signed offset in 1/256 dB added to each C/N0
+   * - 0x05004
+     - DISC_LOCK_FILTER
+     - RW
+     - 0x00000004
+     - ``[3:0]`` SHIFT, 1 to 10. Other values are refused with SLVERR.
+
+Both values are taken at a record's start and used for that whole record, so a
+write never splits a record's five sums between two shifts.
+
+
+Throughput and accuracy
+=======================
+
+A record starts every 16 cycles when records wait, well inside the budget of
+about 40 cycles per record. When all 24 channels close an integration together,
+the 24 records leave within about 440 cycles of the first being offered. An
+isolated record waits up to 15 cycles for phase 0 and is then offered 55
+cycles after its start.
+
+Over 7,225 random records, including zero vectors, vectors on an axis, full
+scale sums, 64-bit FLL extremes and random backpressure, the errors against
+double-precision arithmetic were as follows. The smoothed sums matched an exact
+integer model in every record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Output
+     - Largest error
+     - Allowed
+   * - e_pll, e_fll, e_sc_coherent
+     - 3.0 x 10^-7 cycle
+     - 1.5 x 10^-5 cycle
+   * - e_sc_noncoherent
+     - 6.0 x 10^-7 cycle
+     - 1.5 x 10^-5 cycle
+   * - dll
+     - 1.9 x 10^-6
+     - 3.1 x 10^-5
+   * - pll_metric, sc_metric
+     - 0.5 unit (rounding)
+     - \-
+   * - cn0
+     - 0.0024 dB
+     - 0.05 dB

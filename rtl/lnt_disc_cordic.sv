@@ -1,0 +1,272 @@
+// Pipelined CORDIC shared by all discriminators. It takes one vector per cycle
+// and runs it in vectoring mode, circular for an angle and a magnitude, linear
+// for a ratio y / x. Each vector is first scaled by a power of two so that its
+// larger component, or the hint if that is larger, has its leading one at
+// NORM_TOP, which keeps the angle error far below 2^-16 cycle for any input.
+module lnt_disc_cordic
+  import lnt_pkg::angle_t;
+  import lnt_pkg::ratio_t;
+  import lnt_disc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                    in_valid,
+    input logic                    in_linear,
+    input cordic_id_t              in_id,
+    input operand_t                in_x,
+    input operand_t                in_y,
+    input logic       [SPAN_W-1:0] in_hint,
+
+    output logic       out_valid,
+    output cordic_id_t out_id,
+    output angle_t     out_angle,
+    output angle_t     out_half_angle,
+    output ratio_t     out_ratio,
+    output work_t      out_magnitude
+);
+
+  localparam int unsigned ANGLE_W = $bits(angle_t);
+  localparam int unsigned RATIO_W = $bits(ratio_t);
+  localparam int unsigned RATIO_FRAC_W = RATIO_W - 1;
+  localparam int unsigned WINDOW_LSB = OPERAND_W - 2 - NORM_TOP;
+  localparam int unsigned MAX_ITER = 24;
+
+  // Stage numbers: scale in three stages, fold, iterate, format
+  localparam int unsigned FOLD_STAGE = 3;
+  localparam int unsigned LAST_STAGE = FOLD_STAGE + CORDIC_ITER + 1;
+
+  localparam logic [Z_W-1:0] HALF_CYCLE = Z_W'(1) << (ANGLE_W - 1);
+  localparam angle_t QUARTER = angle_t'(1) <<< (ANGLE_W - 2);
+  localparam angle_t HALF = angle_t'(1) <<< (ANGLE_W - 1);
+  localparam ratio_t RATIO_MAX = ratio_t'({1'b0, {(RATIO_W - 1) {1'b1}}});
+  localparam ratio_t RATIO_MIN = ratio_t'({1'b1, {(RATIO_W - 1) {1'b0}}});
+
+  if (CORDIC_ITER > MAX_ITER) begin : g_iter_check
+    $error("lnt_disc_cordic has arctangent steps for at most 24 iterations");
+  end
+
+  typedef struct packed {
+    cordic_id_t id;
+    logic linear;
+    logic x_zero;
+    logic y_zero;
+    logic x_negative;
+    logic y_negative;
+  } flags_t;
+
+  // atan(2^-i) in 2^-32 cycle
+  function automatic logic [Z_W-1:0] atan_step(int unsigned i);
+    case (i)
+      0: return Z_W'(536870912);
+      1: return Z_W'(316933406);
+      2: return Z_W'(167458907);
+      3: return Z_W'(85004756);
+      4: return Z_W'(42667331);
+      5: return Z_W'(21354465);
+      6: return Z_W'(10679838);
+      7: return Z_W'(5340245);
+      8: return Z_W'(2670163);
+      9: return Z_W'(1335087);
+      10: return Z_W'(667544);
+      11: return Z_W'(333772);
+      12: return Z_W'(166886);
+      13: return Z_W'(83443);
+      14: return Z_W'(41722);
+      15: return Z_W'(20861);
+      16: return Z_W'(10430);
+      17: return Z_W'(5215);
+      18: return Z_W'(2608);
+      19: return Z_W'(1304);
+      20: return Z_W'(652);
+      21: return Z_W'(326);
+      22: return Z_W'(163);
+      default: return Z_W'(81);
+    endcase
+  endfunction
+
+  // Magnitude bits, one's complement for a negative value
+  function automatic logic [SPAN_W-1:0] magnitude_bits(operand_t value);
+    return unsigned'(value[SPAN_W-1:0]) ^ {SPAN_W{value < 0}};
+  endfunction
+
+  function automatic logic [SHIFT_W-1:0] leading_zeros(logic [SPAN_W-1:0] span);
+    logic [SHIFT_W-1:0] count;
+    count = SHIFT_W'(SPAN_W);
+    for (int unsigned i = 0; i < SPAN_W; i++) begin
+      if (span[i]) begin
+        count = SHIFT_W'(SPAN_W - 1 - i);
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic work_t window(operand_t value, logic [SHIFT_W-1:0] shift);
+    return WORK_W'((value <<< shift) >>> WINDOW_LSB);
+  endfunction
+
+  logic [LAST_STAGE:0] valid_q;
+  flags_t flags_q[LAST_STAGE+1];
+
+  operand_t raw_x_q;
+  operand_t raw_y_q;
+  logic [SPAN_W-1:0] span_q;
+  operand_t wide_x_q;
+  operand_t wide_y_q;
+  logic [SHIFT_W-1:0] shift_q;
+  work_t scaled_x_q;
+  work_t scaled_y_q;
+
+  work_t x_q[CORDIC_ITER+1];
+  work_t y_q[CORDIC_ITER+1];
+  logic [Z_W-1:0] z_q[CORDIC_ITER+1];
+
+  flags_t last;
+  angle_t angle;
+  angle_t half_angle;
+  angle_t folded;
+  ratio_t ratio;
+  logic [Z_W-1:0] z_final;
+
+  // Valid and labels
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[LAST_STAGE-1:0], in_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    flags_q[0] <= flags_t'{
+        id: in_id,
+        linear: in_linear,
+        x_zero: in_x == '0,
+        y_zero: in_y == '0,
+        x_negative: in_x < 0,
+        y_negative: in_y < 0
+    };
+    for (int unsigned s = 1; s <= LAST_STAGE; s++) begin
+      flags_q[s] <= flags_q[s-1];
+    end
+  end
+
+  // Scale by a power of two
+  always_ff @(posedge clk) begin
+    raw_x_q <= in_x;
+    raw_y_q <= in_y;
+    span_q  <= magnitude_bits(in_x) | magnitude_bits(in_y) | in_hint;
+  end
+
+  always_ff @(posedge clk) begin
+    wide_x_q <= raw_x_q;
+    wide_y_q <= raw_y_q;
+    shift_q  <= leading_zeros(span_q);
+  end
+
+  always_ff @(posedge clk) begin
+    scaled_x_q <= window(wide_x_q, shift_q);
+    scaled_y_q <= window(wide_y_q, shift_q);
+  end
+
+  // Fold into the right half plane. The ratio does not change and the angle
+  // starts from half a cycle.
+  always_ff @(posedge clk) begin
+    if (scaled_x_q < 0) begin
+      x_q[0] <= -scaled_x_q;
+      y_q[0] <= -scaled_y_q;
+      z_q[0] <= flags_q[FOLD_STAGE-1].linear ? '0 : HALF_CYCLE;
+    end else begin
+      x_q[0] <= scaled_x_q;
+      y_q[0] <= scaled_y_q;
+      z_q[0] <= '0;
+    end
+  end
+
+  // Iterations, driving y to zero
+  for (genvar k = 0; k < CORDIC_ITER; k++) begin : g_iter
+    work_t x_step;
+    work_t y_step;
+    logic [Z_W-1:0] z_step;
+    logic up;
+
+    assign x_step = x_q[k] >>> k;
+    assign y_step = y_q[k] >>> k;
+    assign z_step = flags_q[FOLD_STAGE+k].linear ? Z_W'(1) << (RATIO_FRAC_W - k) : atan_step(k);
+    assign up = !y_q[k][WORK_W-1];
+
+    always_ff @(posedge clk) begin
+      if (flags_q[FOLD_STAGE+k].linear) begin
+        x_q[k+1] <= x_q[k];
+      end else if (up) begin
+        x_q[k+1] <= x_q[k] + y_step;
+      end else begin
+        x_q[k+1] <= x_q[k] - y_step;
+      end
+      if (up) begin
+        y_q[k+1] <= y_q[k] - x_step;
+        z_q[k+1] <= z_q[k] + z_step;
+      end else begin
+        y_q[k+1] <= y_q[k] + x_step;
+        z_q[k+1] <= z_q[k] - z_step;
+      end
+    end
+  end
+
+  // Format. Vectors on an axis get their exact angle.
+  assign last = flags_q[LAST_STAGE-1];
+  assign z_final = z_q[CORDIC_ITER];
+
+  always_comb begin
+    if (last.x_zero) begin
+      if (last.y_zero) begin
+        angle = '0;
+      end else begin
+        angle = last.y_negative ? -QUARTER : QUARTER;
+      end
+    end else if (last.y_zero) begin
+      angle = last.x_negative ? HALF : angle_t'(0);
+    end else begin
+      angle = angle_t'(z_final[ANGLE_W-1:0]);
+    end
+  end
+
+  // Half-plane angle: a vector with negative x turns by half a cycle, and
+  // the CORDIC error near the y axis is clamped to a quarter
+  assign folded = last.x_negative ? angle_t'({~angle[ANGLE_W-1], angle[ANGLE_W-2:0]}) : angle;
+
+  always_comb begin
+    if (last.x_zero) begin
+      half_angle = angle;
+    end else if (folded > QUARTER) begin
+      half_angle = QUARTER;
+    end else if (folded < -QUARTER) begin
+      half_angle = -QUARTER;
+    end else begin
+      half_angle = folded;
+    end
+  end
+
+  always_comb begin
+    if (!last.linear || last.x_zero || last.y_zero) begin
+      ratio = '0;
+    end else if (signed'(z_final) > Z_W'(RATIO_MAX)) begin
+      ratio = RATIO_MAX;
+    end else if (signed'(z_final) < Z_W'(RATIO_MIN)) begin
+      ratio = RATIO_MIN;
+    end else begin
+      ratio = ratio_t'(z_final[RATIO_W-1:0]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_id <= last.id;
+    out_angle <= angle;
+    out_half_angle <= half_angle;
+    out_ratio <= ratio;
+    out_magnitude <= x_q[CORDIC_ITER];
+  end
+
+  assign out_valid = valid_q[LAST_STAGE];
+
+endmodule
