@@ -1,0 +1,436 @@
+// Channel sequencer register window with thresholds, dwells, commands, state and events
+module lnt_chan_seq_regs
+  import lnt_pkg::*;
+  import lnt_chan_seq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    lnt_reg_if.slave reg_bus,
+
+    input mode_e [NUM_CHANNELS-1:0] cfg_mode,
+    output seq_thr_t thr,
+    output seq_dwell_t dwell,
+
+    // Commands, one per accepted write of SEQ_CH_CMD
+    output logic                  cmd_valid,
+    output logic     [CHAN_W-1:0] cmd_channel,
+    output seq_cmd_e              cmd,
+
+    input seq_status_t [NUM_CHANNELS-1:0] status,
+    input seq_events_t [NUM_CHANNELS-1:0] event_set,
+    output logic chan_event
+);
+
+  localparam int unsigned OFFSET_W = 12;
+  localparam int unsigned BLOCK_W = 8;
+  localparam int unsigned REGISTER_W = 2;
+
+  localparam logic [OFFSET_W-1:0] PLL_LOCK_THR_OFFSET = 12'h000;
+  localparam logic [OFFSET_W-1:0] CODE_LOCK_THR_OFFSET = 12'h004;
+  localparam logic [OFFSET_W-1:0] SC_LOCK_THR_OFFSET = 12'h008;
+  localparam logic [OFFSET_W-1:0] DWELL_PULLIN_OFFSET = 12'h00C;
+  localparam logic [OFFSET_W-1:0] DWELL_PLL_OFFSET = 12'h010;
+  localparam logic [OFFSET_W-1:0] DWELL_SC_OFFSET = 12'h014;
+  localparam logic [OFFSET_W-1:0] AMBIG_EPOCHS_OFFSET = 12'h018;
+  localparam logic [OFFSET_W-1:0] FALLBACK_DWELL_OFFSET = 12'h01C;
+  localparam logic [OFFSET_W-1:0] RETRY_LIMIT_OFFSET = 12'h020;
+  localparam logic [OFFSET_W-1:0] LOSS_COUNT_OFFSET = 12'h024;
+  localparam logic [OFFSET_W-1:0] EVENT_SUMMARY_OFFSET = 12'h040;
+
+  // Channel blocks of 16 bytes from 0x100
+  localparam logic [BLOCK_W-1:0] FIRST_BLOCK = 8'h10;
+  localparam logic [REGISTER_W-1:0] CH_CMD_REG = 2'd0;
+  localparam logic [REGISTER_W-1:0] CH_STATE_REG = 2'd1;
+  localparam logic [REGISTER_W-1:0] CH_EVENT_REG = 2'd2;
+  localparam logic [REGISTER_W-1:0] CH_EVENT_EN_REG = 2'd3;
+
+  localparam logic [THR_W-1:0] PLL_LOCK_THR_RESET = 16'h4CCD;
+  localparam logic [THR_W-1:0] CODE_LOCK_THR_RESET = 16'h1A00;
+  localparam logic [THR_W-1:0] SC_LOCK_THR_RESET = 16'h4CCD;
+  localparam logic [DWELL_W-1:0] DWELL_PULLIN_RESET = 16'd120;
+  localparam logic [DWELL_W-1:0] DWELL_PLL_RESET = 16'd50;
+  localparam logic [DWELL_W-1:0] DWELL_SC_RESET = 16'd50;
+  localparam logic [DWELL_W-1:0] AMBIG_EPOCHS_RESET = 16'd50;
+  localparam logic [DWELL_W-1:0] FALLBACK_DWELL_RESET = 16'd1000;
+  localparam logic [RETRY_W-1:0] RETRY_SC_RESET = 4'd3;
+  localparam logic [RETRY_W-1:0] RETRY_ACQ_RESET = 4'd3;
+  localparam logic [DWELL_W-1:0] LOSS_COUNT_RESET = 16'd20;
+
+  localparam int unsigned RETRY_SC_LSB = 0;
+  localparam int unsigned RETRY_ACQ_LSB = 8;
+
+  typedef struct packed {
+    logic [REG_DATA_W-RETRY_ACQ_LSB-RETRY_W-1:0] reserved_high;
+    logic [RETRY_W-1:0] acq;
+    logic [RETRY_ACQ_LSB-RETRY_W-1:0] reserved_low;
+    logic [RETRY_W-1:0] sc;
+  } retry_reg_t;
+
+  // SEQ_CH_STATE. No subcarrier retry or search is made yet, so both counts read zero.
+  typedef struct packed {
+    logic [REG_DATA_W-20-1:0] reserved;
+    logic [RETRY_W-1:0] acq_tries;
+    logic [RETRY_W-1:0] sc_retries;
+    logic manual;
+    logic req_pending;
+    logic pilot_confirmed;
+    logic sec_valid;
+    logic nh_valid;
+    logic sc_locked;
+    logic code_locked;
+    logic pll_locked;
+    chan_state_e state;
+  } state_reg_t;
+
+  logic [THR_W-1:0] pll_lock_thr_q;
+  logic [THR_W-1:0] code_lock_thr_q;
+  logic [THR_W-1:0] sc_lock_thr_q;
+  logic [DWELL_W-1:0] dwell_pullin_q;
+  logic [DWELL_W-1:0] dwell_pll_q;
+  logic [DWELL_W-1:0] dwell_sc_q;
+  logic [DWELL_W-1:0] ambig_epochs_q;
+  logic [DWELL_W-1:0] fallback_dwell_q;
+  logic [RETRY_W-1:0] retry_sc_q;
+  logic [RETRY_W-1:0] retry_acq_q;
+  logic [DWELL_W-1:0] loss_count_q;
+  logic [DEADLINE_W-1:0] pll_deadline_q;
+  seq_events_t [NUM_CHANNELS-1:0] events_q;
+  seq_events_t [NUM_CHANNELS-1:0] enables_q;
+  logic chan_event_q;
+
+  logic cmd_valid_q;
+  logic [CHAN_W-1:0] cmd_channel_q;
+  seq_cmd_e cmd_q;
+
+  logic access;
+  logic [OFFSET_W-1:0] offset;
+  logic in_window;
+  logic aligned;
+  logic full_strobe;
+  logic [BLOCK_W-1:0] block;
+  logic [BLOCK_W-1:0] block_index;
+  logic [CHAN_W-1:0] channel;
+  logic [REGISTER_W-1:0] block_register;
+  logic hit_block;
+  mode_e channel_mode;
+  seq_status_t channel_status;
+  seq_events_t channel_events;
+  seq_events_t channel_enables;
+
+  logic hit_pll_lock_thr;
+  logic hit_code_lock_thr;
+  logic hit_sc_lock_thr;
+  logic hit_dwell_pullin;
+  logic hit_dwell_pll;
+  logic hit_dwell_sc;
+  logic hit_ambig_epochs;
+  logic hit_fallback_dwell;
+  logic hit_retry_limit;
+  logic hit_loss_count;
+  logic hit_summary;
+  logic hit_cmd;
+  logic hit_state;
+  logic hit_event;
+  logic hit_event_en;
+  logic hit_dwell;
+
+  logic mapped;
+  logic read_only;
+  logic refused;
+  logic error;
+  logic write_ok;
+
+  logic [DWELL_W-1:0] write_dwell;
+  logic [RETRY_W-1:0] write_retry_sc;
+  logic [RETRY_W-1:0] write_retry_acq;
+  logic [3:0] write_cmd;
+  logic cmd_known;
+  seq_events_t write_events;
+  logic [NUM_CHANNELS-1:0] summary;
+  reg_data_t read_data;
+
+  // Decode
+  assign reg_bus.req_ready = rst_n;
+  assign access = reg_bus.req_valid && reg_bus.req_ready;
+  assign offset = reg_bus.req_addr[OFFSET_W-1:0];
+  assign in_window = reg_bus.req_addr[REG_ADDR_W-1:OFFSET_W] == SEQ_BASE[REG_ADDR_W-1:OFFSET_W];
+  assign aligned = offset[1:0] == 2'b00;
+  assign full_strobe = reg_bus.req_wstrb == '1;
+
+  assign block = offset[OFFSET_W-1:4];
+  assign block_index = block - FIRST_BLOCK;
+  assign channel = block_index[CHAN_W-1:0];
+  assign block_register = offset[3:2];
+  assign hit_block = (block >= FIRST_BLOCK) && (block_index < BLOCK_W'(NUM_CHANNELS));
+
+  assign hit_pll_lock_thr = offset == PLL_LOCK_THR_OFFSET;
+  assign hit_code_lock_thr = offset == CODE_LOCK_THR_OFFSET;
+  assign hit_sc_lock_thr = offset == SC_LOCK_THR_OFFSET;
+  assign hit_dwell_pullin = offset == DWELL_PULLIN_OFFSET;
+  assign hit_dwell_pll = offset == DWELL_PLL_OFFSET;
+  assign hit_dwell_sc = offset == DWELL_SC_OFFSET;
+  assign hit_ambig_epochs = offset == AMBIG_EPOCHS_OFFSET;
+  assign hit_fallback_dwell = offset == FALLBACK_DWELL_OFFSET;
+  assign hit_retry_limit = offset == RETRY_LIMIT_OFFSET;
+  assign hit_loss_count = offset == LOSS_COUNT_OFFSET;
+  assign hit_summary = offset == EVENT_SUMMARY_OFFSET;
+  assign hit_cmd = hit_block && (block_register == CH_CMD_REG);
+  assign hit_state = hit_block && (block_register == CH_STATE_REG);
+  assign hit_event = hit_block && (block_register == CH_EVENT_REG);
+  assign hit_event_en = hit_block && (block_register == CH_EVENT_EN_REG);
+
+  assign hit_dwell = hit_dwell_pullin || hit_dwell_pll || hit_dwell_sc || hit_ambig_epochs ||
+      hit_fallback_dwell || hit_loss_count;
+
+  assign mapped = hit_pll_lock_thr || hit_code_lock_thr || hit_sc_lock_thr || hit_dwell ||
+      hit_retry_limit || hit_summary || hit_block;
+  assign read_only = hit_summary || hit_state;
+
+  // Channel select, by compare so that no read passes the end of an array
+  always_comb begin
+    channel_mode = MODE_OFF;
+    channel_status = '0;
+    channel_events = '0;
+    channel_enables = '0;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      if (channel == CHAN_W'(c)) begin
+        channel_mode = cfg_mode[c];
+        channel_status = status[c];
+        channel_events = events_q[c];
+        channel_enables = enables_q[c];
+      end
+    end
+  end
+
+  // Refused values
+  assign write_dwell = reg_bus.req_wdata[DWELL_W-1:0];
+  assign write_retry_sc = reg_bus.req_wdata[RETRY_SC_LSB+:RETRY_W];
+  assign write_retry_acq = reg_bus.req_wdata[RETRY_ACQ_LSB+:RETRY_W];
+  assign write_cmd = reg_bus.req_wdata[3:0];
+  assign write_events = seq_events_t'(reg_bus.req_wdata[NUM_EVENTS-1:0]);
+  assign cmd_known = (write_cmd == CMD_ACQUIRE) || (write_cmd == CMD_STOP) ||
+      (write_cmd == CMD_MANUAL) || (write_cmd == CMD_AUTO);
+
+  always_comb begin
+    refused = 1'b0;
+    if (hit_dwell) begin
+      refused = write_dwell == '0;
+    end
+    if (hit_retry_limit) begin
+      refused = write_retry_acq == '0;
+    end
+    if (hit_cmd) begin
+      refused = !cmd_known || ((write_cmd == CMD_ACQUIRE) && (channel_mode == MODE_OFF));
+    end
+  end
+
+  assign error = !in_window || !aligned || !mapped ||
+      (reg_bus.req_write && (!full_strobe || read_only || refused));
+  assign write_ok = access && reg_bus.req_write && !error;
+
+  // Global registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pll_lock_thr_q <= PLL_LOCK_THR_RESET;
+      code_lock_thr_q <= CODE_LOCK_THR_RESET;
+      sc_lock_thr_q <= SC_LOCK_THR_RESET;
+      dwell_pullin_q <= DWELL_PULLIN_RESET;
+      dwell_pll_q <= DWELL_PLL_RESET;
+      dwell_sc_q <= DWELL_SC_RESET;
+      ambig_epochs_q <= AMBIG_EPOCHS_RESET;
+      fallback_dwell_q <= FALLBACK_DWELL_RESET;
+      retry_sc_q <= RETRY_SC_RESET;
+      retry_acq_q <= RETRY_ACQ_RESET;
+      loss_count_q <= LOSS_COUNT_RESET;
+    end else if (write_ok) begin
+      if (hit_pll_lock_thr) begin
+        pll_lock_thr_q <= reg_bus.req_wdata[THR_W-1:0];
+      end
+      if (hit_code_lock_thr) begin
+        code_lock_thr_q <= reg_bus.req_wdata[THR_W-1:0];
+      end
+      if (hit_sc_lock_thr) begin
+        sc_lock_thr_q <= reg_bus.req_wdata[THR_W-1:0];
+      end
+      if (hit_dwell_pullin) begin
+        dwell_pullin_q <= write_dwell;
+      end
+      if (hit_dwell_pll) begin
+        dwell_pll_q <= write_dwell;
+      end
+      if (hit_dwell_sc) begin
+        dwell_sc_q <= write_dwell;
+      end
+      if (hit_ambig_epochs) begin
+        ambig_epochs_q <= write_dwell;
+      end
+      if (hit_fallback_dwell) begin
+        fallback_dwell_q <= write_dwell;
+      end
+      if (hit_retry_limit) begin
+        retry_sc_q  <= write_retry_sc;
+        retry_acq_q <= write_retry_acq;
+      end
+      if (hit_loss_count) begin
+        loss_count_q <= write_dwell;
+      end
+    end
+  end
+
+  // The PLL deadline is summed here, out of the update stage's path
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pll_deadline_q <= DEADLINE_W'(DWELL_PLL_RESET) + DEADLINE_W'(LOSS_COUNT_RESET);
+    end else begin
+      pll_deadline_q <= DEADLINE_W'(dwell_pll_q) + DEADLINE_W'(loss_count_q);
+    end
+  end
+
+  assign thr = seq_thr_t'{
+          pll_lock: $signed(pll_lock_thr_q),
+          code_lock: code_lock_thr_q,
+          sc_lock: $signed(sc_lock_thr_q)
+      };
+
+  assign dwell = seq_dwell_t'{
+          dwell_pullin: dwell_pullin_q,
+          dwell_pll: dwell_pll_q,
+          loss_count: loss_count_q,
+          pll_deadline: pll_deadline_q
+      };
+
+  // Commands
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_valid_q <= 1'b0;
+      cmd_channel_q <= '0;
+      cmd_q <= CMD_STOP;
+    end else begin
+      cmd_valid_q <= write_ok && hit_cmd;
+      if (write_ok && hit_cmd) begin
+        cmd_channel_q <= channel;
+        cmd_q <= seq_cmd_e'(write_cmd);
+      end
+    end
+  end
+
+  assign cmd_valid = cmd_valid_q;
+  assign cmd_channel = cmd_channel_q;
+  assign cmd = cmd_q;
+
+  // Events and enables, where a set in the cycle of a clear wins
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      events_q  <= '0;
+      enables_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        if (write_ok && hit_event && (channel == CHAN_W'(c))) begin
+          events_q[c] <= (events_q[c] & ~write_events) | event_set[c];
+        end else begin
+          events_q[c] <= events_q[c] | event_set[c];
+        end
+      end
+      if (write_ok && hit_event_en) begin
+        enables_q[channel] <= write_events;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      summary[c] = (events_q[c] & enables_q[c]) != '0;
+    end
+  end
+
+  // Every enabled event raises CHAN_EVENT, even when its bit is already set
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chan_event_q <= 1'b0;
+    end else begin
+      chan_event_q <= 1'b0;
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        if ((event_set[c] & enables_q[c]) != '0) begin
+          chan_event_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign chan_event = chan_event_q;
+
+  // Read data
+  always_comb begin
+    read_data = '0;
+    if (hit_pll_lock_thr) begin
+      read_data = REG_DATA_W'(pll_lock_thr_q);
+    end
+    if (hit_code_lock_thr) begin
+      read_data = REG_DATA_W'(code_lock_thr_q);
+    end
+    if (hit_sc_lock_thr) begin
+      read_data = REG_DATA_W'(sc_lock_thr_q);
+    end
+    if (hit_dwell_pullin) begin
+      read_data = REG_DATA_W'(dwell_pullin_q);
+    end
+    if (hit_dwell_pll) begin
+      read_data = REG_DATA_W'(dwell_pll_q);
+    end
+    if (hit_dwell_sc) begin
+      read_data = REG_DATA_W'(dwell_sc_q);
+    end
+    if (hit_ambig_epochs) begin
+      read_data = REG_DATA_W'(ambig_epochs_q);
+    end
+    if (hit_fallback_dwell) begin
+      read_data = REG_DATA_W'(fallback_dwell_q);
+    end
+    if (hit_retry_limit) begin
+      read_data = retry_reg_t'{acq: retry_acq_q, sc: retry_sc_q, default: '0};
+    end
+    if (hit_loss_count) begin
+      read_data = REG_DATA_W'(loss_count_q);
+    end
+    if (hit_summary) begin
+      read_data = REG_DATA_W'(summary);
+    end
+    if (hit_state) begin
+      read_data = state_reg_t'{
+          state: channel_status.state,
+          pll_locked: channel_status.pll_locked,
+          code_locked: channel_status.code_locked,
+          sc_locked: channel_status.sc_locked,
+          nh_valid: channel_status.nh_valid,
+          sec_valid: channel_status.sec_valid,
+          pilot_confirmed: channel_status.pilot_confirmed,
+          req_pending: channel_status.req_pending,
+          manual: channel_status.manual,
+          default: '0
+      };
+    end
+    if (hit_event) begin
+      read_data = REG_DATA_W'(channel_events);
+    end
+    if (hit_event_en) begin
+      read_data = REG_DATA_W'(channel_enables);
+    end
+  end
+
+  // Response, one cycle after the request
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reg_bus.rsp_valid <= 1'b0;
+      reg_bus.rsp_error <= 1'b0;
+      reg_bus.rsp_rdata <= '0;
+    end else begin
+      reg_bus.rsp_valid <= access;
+      if (access) begin
+        reg_bus.rsp_error <= error;
+        reg_bus.rsp_rdata <= (error || reg_bus.req_write) ? '0 : read_data;
+      end
+    end
+  end
+
+endmodule
