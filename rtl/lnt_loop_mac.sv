@@ -1,0 +1,214 @@
+// Multiply-accumulate datapath of the loop and its register file. A 32 x 32
+// product is built from four 17 x 17 partial products over three stages, then
+// shifted, and the addend and rounding constant are added in two 32-bit halves.
+// The low half of the result is written one cycle before the high half, so an
+// addend read by the next step is always up to date; only the multiplier
+// operands need the scoreboard.
+module lnt_loop_mac
+  import lnt_loop_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic   issue_valid,
+    input issue_t issue,
+
+    // State load, only while the pipeline is empty
+    input logic               load_en,
+    input logic [STATE_W-1:0] load_v,
+    input logic [STATE_W-1:0] load_a,
+    input logic [STATE_W-1:0] load_u,
+    input logic [STATE_W-1:0] load_z,
+    input logic [STATE_W-1:0] load_ps,
+
+    output logic [NUM_REGS-1:0][STATE_W-1:0] regs,
+    output logic [NUM_REGS-1:0]              busy,
+    output logic                             idle
+);
+
+  localparam int unsigned HALF_W = WORD_W / 2;
+  localparam int unsigned PART_W = HALF_W + 1;
+  localparam int unsigned PRODUCT_W = 2 * PART_W;
+  localparam int unsigned MID_W = PRODUCT_W + 1;
+  localparam int unsigned CARRY_W = 2;
+
+  localparam logic [WORD_W-1:0] HALF_CONST = 32'h8000_0000;
+  localparam logic [WORD_W-1:0] HALF_DOWN_CONST = 32'h7FFF_FFFF;
+
+  // Control that travels with an operation
+  typedef struct packed {
+    logic shift_left;
+    logic [COEF_SHIFT_W-1:0] shift_amount;
+    logic x_en;
+    reg_e x_reg;
+    round_e round;
+    result_e result;
+    reg_e dst;
+  } ctl_t;
+
+  logic [PIPE_DEPTH-1:0] valid_q;
+  ctl_t [PIPE_DEPTH-1:0] ctl_q;
+
+  logic [NUM_REGS-1:0][STATE_W-1:0] regs_q;
+
+  // Operand halves
+  logic signed [PART_W-1:0] a_lo_q;
+  logic signed [PART_W-1:0] a_hi_q;
+  logic signed [PART_W-1:0] b_lo_q;
+  logic signed [PART_W-1:0] b_hi_q;
+
+  // Partial products
+  logic [WORD_W-1:0] p_ll_q;
+  logic signed [PRODUCT_W-1:0] p_lh_q;
+  logic signed [PRODUCT_W-1:0] p_hl_q;
+  logic [WORD_W-1:0] p_hh_q;
+
+  // Middle sum
+  logic [WORD_W-1:0] ll_q;
+  logic signed [MID_W-1:0] mid_q;
+  logic [WORD_W-1:0] hh_q;
+
+  // Product halves
+  logic [WORD_W:0] low_sum;
+  logic [WORD_W-1:0] product_lo_q;
+  logic product_carry_q;
+  logic [WORD_W-1:0] high_pre_q;
+
+  // Carry and shift
+  logic [STATE_W-1:0] product;
+  logic [STATE_W-1:0] shifted;
+  logic [STATE_W-1:0] shifted_q;
+
+  // Low and high adds
+  logic [WORD_W-1:0] round_const;
+  logic [WORD_W-1:0] x_lo;
+  logic [WORD_W+CARRY_W-1:0] add_lo;
+  logic [CARRY_W-1:0] add_carry_q;
+  logic [WORD_W-1:0] shifted_hi_q;
+  logic [WORD_W-1:0] x_hi;
+  logic [WORD_W-1:0] add_hi;
+
+  // Valid and control
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      ctl_q   <= '0;
+    end else begin
+      valid_q <= {valid_q[PIPE_DEPTH-2:0], issue_valid};
+      ctl_q[0] <= ctl_t'{
+          shift_left: issue.shift_left,
+          shift_amount: issue.shift_amount,
+          x_en: issue.x_en,
+          x_reg: issue.x_reg,
+          round: issue.round,
+          result: issue.result,
+          dst: issue.dst
+      };
+      for (int unsigned s = 1; s < PIPE_DEPTH; s++) begin
+        ctl_q[s] <= ctl_q[s-1];
+      end
+    end
+  end
+
+  // Operand halves, the low half unsigned and the high half signed when asked
+  always_ff @(posedge clk) begin
+    a_lo_q <= signed'({1'b0, issue.a[HALF_W-1:0]});
+    a_hi_q <= signed'({issue.a_signed && issue.a[WORD_W-1], issue.a[WORD_W-1:HALF_W]});
+    b_lo_q <= signed'({1'b0, issue.b[HALF_W-1:0]});
+    b_hi_q <= signed'({issue.b[WORD_W-1], issue.b[WORD_W-1:HALF_W]});
+  end
+
+  // Partial products; only the low 32 bits of the outer two reach the product
+  always_ff @(posedge clk) begin
+    p_ll_q <= unsigned'(WORD_W'(a_lo_q * b_lo_q));
+    p_lh_q <= a_lo_q * b_hi_q;
+    p_hl_q <= a_hi_q * b_lo_q;
+    p_hh_q <= unsigned'(WORD_W'(a_hi_q * b_hi_q));
+  end
+
+  // Middle sum
+  always_ff @(posedge clk) begin
+    ll_q  <= p_ll_q;
+    mid_q <= MID_W'(p_lh_q) + MID_W'(p_hl_q);
+    hh_q  <= p_hh_q;
+  end
+
+  // Halves; the carry out of the low half is added one stage later
+  assign low_sum = {1'b0, ll_q} + {1'b0, mid_q[HALF_W-1:0], HALF_W'(0)};
+
+  always_ff @(posedge clk) begin
+    product_lo_q <= low_sum[WORD_W-1:0];
+    product_carry_q <= low_sum[WORD_W];
+    high_pre_q <= hh_q + WORD_W'(unsigned'(mid_q >>> HALF_W));
+  end
+
+  // Carry and shift
+  assign product = {high_pre_q + WORD_W'(product_carry_q), product_lo_q};
+
+  always_comb begin
+    if (ctl_q[3].shift_left) begin
+      shifted = product << ctl_q[3].shift_amount;
+    end else begin
+      shifted = unsigned'($signed(product) >>> ctl_q[3].shift_amount);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    shifted_q <= shifted;
+  end
+
+  // Low half with the addend and the rounding constant
+  always_comb begin
+    case (ctl_q[4].round)
+      ROUND_HALF: round_const = HALF_CONST;
+      ROUND_HALF_DOWN: round_const = HALF_DOWN_CONST;
+      default: round_const = '0;
+    endcase
+  end
+
+  assign x_lo = ctl_q[4].x_en ? regs_q[ctl_q[4].x_reg][WORD_W-1:0] : '0;
+  assign add_lo = (WORD_W + CARRY_W)'(x_lo) + (WORD_W + CARRY_W)'(shifted_q[WORD_W-1:0]) +
+      (WORD_W + CARRY_W)'(round_const);
+
+  always_ff @(posedge clk) begin
+    add_carry_q  <= add_lo[WORD_W+:CARRY_W];
+    shifted_hi_q <= shifted_q[STATE_W-1:WORD_W];
+  end
+
+  // High half
+  assign x_hi   = ctl_q[5].x_en ? regs_q[ctl_q[5].x_reg][STATE_W-1:WORD_W] : '0;
+  assign add_hi = x_hi + shifted_hi_q + WORD_W'(add_carry_q);
+
+  // Register file
+  always_ff @(posedge clk) begin
+    if (load_en) begin
+      regs_q[R_V]  <= load_v;
+      regs_q[R_A]  <= load_a;
+      regs_q[R_U]  <= load_u;
+      regs_q[R_Z]  <= load_z;
+      regs_q[R_PS] <= load_ps;
+    end else begin
+      if (valid_q[4]) begin
+        regs_q[ctl_q[4].dst][WORD_W-1:0] <=
+            (ctl_q[4].result == RESULT_WORD) ? '0 : add_lo[WORD_W-1:0];
+      end
+      if (valid_q[5]) begin
+        regs_q[ctl_q[5].dst][STATE_W-1:WORD_W] <= add_hi;
+      end
+    end
+  end
+
+  // Scoreboard
+  always_comb begin
+    busy = '0;
+    for (int unsigned s = 0; s < PIPE_DEPTH; s++) begin
+      if (valid_q[s]) begin
+        busy[ctl_q[s].dst] = 1'b1;
+      end
+    end
+  end
+
+  assign idle = valid_q == '0;
+  assign regs = regs_q;
+
+endmodule
