@@ -5,18 +5,23 @@
 // built yet are the only readers of many of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/lnt_pkg.sv"
 
-// The slot scheduler and the units that read the channel configuration are
-// not built yet, so nothing in the RTL reads these interface signals
-// yet. The testbench watches the sample stream, so the simulation build reads it.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lnt_smp_if.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lnt_cfg_if.sv"
+// The blank and gap flags of a sample are read only by the testbench, which
+// watches the stream. CTRL.ACQ_EN has no reader until the acquisition engine is
+// built.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnt_smp_if.sv" -match "*'sample'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnt_cfg_if.sv" -match "*'ctrl'*"
 
-// The consumers of these interface signals (lnt_disc, lnt_loop, lnt_meas and
-// the record formatter) are not built yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lnt_shadow_if.sv" -match "*'ready'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lnt_latch_if.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lnt_intg_if.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lnt_sym_if.sv"
+// lnt_chan_seq is the only reader of discriminator records. It has no use for
+// the underrun and lost flags, the PLL prompt and type or Im(P_C).
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnt_disc_if.sv" -match "*'disc'*"
+
+// Measurement records carry no code word, so lnt_meas never reads the latched
+// code_freq.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnt_latch_if.sv" -match "*'rd_data'*"
+
+// lnt_loop takes the mode from the channel's state row, written at the start,
+// and has no use for the first flag of a loop request.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnt_loop_req_if.sv" -match "*'req'*"
 
 // A secondary entry of the wrong length does not refuse a start, it only keeps
 // the channel from using a secondary phase, so the start check ignores sec_ok.

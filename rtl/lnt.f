@@ -14,7 +14,18 @@ rtl/lnt_phase_if.sv
 rtl/lnt_seqctl_if.sv
 rtl/lnt_start_if.sv
 rtl/lnt_sym_if.sv
+rtl/lnt_disc_if.sv
+rtl/lnt_loop_req_if.sv
+rtl/lnt_meas_rec_if.sv
+rtl/lnt_chanctl_if.sv
+rtl/lnt_chstat_if.sv
+rtl/lnt_phase_wr_if.sv
 rtl/lnt_nco_pkg.sv
+rtl/lnt_disc_pkg.sv
+rtl/lnt_loop_pkg.sv
+rtl/lnt_chan_seq_pkg.sv
+rtl/lnt_meas_pkg.sv
+rtl/lnt_dma_pkg.sv
 rtl/lnt_sync.sv
 rtl/lnt_ram_1p.sv
 rtl/lnt_ram_1r1w.sv
@@ -48,6 +59,35 @@ rtl/lnt_dump_sum.sv
 rtl/lnt_dump_accum.sv
 rtl/lnt_dump_queue.sv
 rtl/lnt_dump.sv
+rtl/lnt_disc_add.sv
+rtl/lnt_disc_regs.sv
+rtl/lnt_disc_cordic.sv
+rtl/lnt_disc_power.sv
+rtl/lnt_disc_log.sv
+rtl/lnt_disc_lock.sv
+rtl/lnt_disc.sv
+rtl/lnt_chan_seq_regs.sv
+rtl/lnt_chan_seq_pipe.sv
+rtl/lnt_chan_seq_ctrl.sv
+rtl/lnt_chan_seq.sv
+rtl/lnt_loop_regs.sv
+rtl/lnt_loop_rom.sv
+rtl/lnt_loop_mac.sv
+rtl/lnt_loop_seq.sv
+rtl/lnt_loop_commit.sv
+rtl/lnt_loop.sv
+rtl/lnt_meas_delay.sv
+rtl/lnt_meas_regs.sv
+rtl/lnt_meas_emit.sv
+rtl/lnt_meas.sv
+rtl/lnt_dma_queue.sv
+rtl/lnt_dma_regs.sv
+rtl/lnt_dma_format.sv
+rtl/lnt_dma_recfifo.sv
+rtl/lnt_dma_plan.sv
+rtl/lnt_dma_ring.sv
+rtl/lnt_dma_axi.sv
+rtl/lnt_dma.sv
 rtl/lnt_reg_counter.sv
 rtl/lnt_reg_chcfg.sv
 rtl/lnt_axil_slave.sv

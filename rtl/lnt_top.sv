@@ -47,8 +47,6 @@ module lnt_top
     output logic [AXI_RESP_W-1:0] s_axil_rresp,
 
     // AXI4 master, write channels
-    // The inputs are unused while the DMA master is tied off.
-    /* verilator lint_off UNUSEDSIGNAL */
     output logic                   m_axi_awvalid,
     input  logic                   m_axi_awready,
     output logic [   AXI_ID_W-1:0] m_axi_awid,
@@ -67,7 +65,6 @@ module lnt_top
     output logic                   m_axi_bready,
     input  logic [   AXI_ID_W-1:0] m_axi_bid,
     input  logic [ AXI_RESP_W-1:0] m_axi_bresp,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic irq
 );
@@ -151,6 +148,9 @@ module lnt_top
   lnt_latch_if epoch_latch ();
   lnt_chip_req_if acq_chips ();
   lnt_chip_req_if sec_chips ();
+  lnt_chanctl_if chanctl ();
+  lnt_intg_if dump_records ();
+  lnt_phase_wr_if phase_wr ();
 
   lnt_nco u_nco (
       .clk_core(clk_core),
@@ -163,6 +163,7 @@ module lnt_top
       .phase(phase),
       .seqctl(seqctl),
       .start(start),
+      .chanctl(chanctl),
       .latch(epoch_latch),
       .events(events)
   );
@@ -193,91 +194,111 @@ module lnt_top
       .rst_core_n(rst_core_n),
       .psum(psums),
       .intg(integrations),
+      .dump_rec(dump_records),
       .sym(symbols),
       .cfg(cfg),
       .reg_bus(dump_bus),
       .phase(phase),
+      .phase_wr(phase_wr),
       .start(start),
       .sec_port(sec_chips),
       .seqctl(seqctl),
       .events(events)
   );
 
-  // Discriminators and record formatter not built yet
-  assign integrations.ready = 1'b1;
-  assign symbols.ready = 1'b1;
+  // Loop path
+  lnt_disc_if discriminators ();
+  lnt_loop_req_if loop_requests ();
+  lnt_chstat_if chstat ();
+  lnt_meas_rec_if meas_records ();
 
-  // Loop filters, sequencer, measurements and acquisition not built yet
-  assign loop_shadow.valid = 1'b0;
-  assign loop_shadow.write = '0;
-  assign seqctl.single_epoch = '0;
-  assign seqctl.pilot_confirmed = '0;
-  assign start.loop_ack = 1'b1;
-  assign epoch_latch.rd_en = 1'b0;
-  assign epoch_latch.rd_channel = '0;
-  assign epoch_latch.done = 1'b1;
+  lnt_disc u_disc (
+      .clk_core(clk_core),
+      .rst_core_n(rst_core_n),
+      .intg(integrations),
+      .disc(discriminators),
+      .seqctl(seqctl),
+      .reg_bus(disc_bus)
+  );
+
+  lnt_chan_seq u_chan_seq (
+      .clk_core(clk_core),
+      .rst_core_n(rst_core_n),
+      .disc(discriminators),
+      .loop_req(loop_requests),
+      .seqctl(seqctl),
+      .chanctl(chanctl),
+      .chstat(chstat),
+      .phase_wr(phase_wr),
+      .phase(phase),
+      .cfg(cfg),
+      .reg_bus(seq_bus),
+      .events(events)
+  );
+
+  lnt_loop u_loop (
+      .clk_core(clk_core),
+      .rst_core_n(rst_core_n),
+      .req(loop_requests),
+      .shadow(loop_shadow),
+      .start(start),
+      .cfg(cfg),
+      .reg_bus(loop_bus),
+      .events(events)
+  );
+
+  // Measurements and records
+  lnt_meas u_meas (
+      .clk_core(clk_core),
+      .rst_core_n(rst_core_n),
+      .latch(epoch_latch),
+      .chstat(chstat),
+      .cfg(cfg),
+      .rec(meas_records),
+      .reg_bus(meas_bus),
+      .events(events)
+  );
+
+  lnt_dma u_dma (
+      .clk_core(clk_core),
+      .rst_core_n(rst_core_n),
+      .meas_rec(meas_records),
+      .sym(symbols),
+      .dump_rec(dump_records),
+      .cfg(cfg),
+      .reg_bus(dma_bus),
+      .events(events),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot(m_axi_awprot),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp)
+  );
+
+  // Acquisition not built yet
   assign acq_chips.req_valid = 1'b0;
   assign acq_chips.req_entry = '0;
   assign acq_chips.req_chip = '0;
-
-  // Register windows of units not built yet
-  assign disc_bus.req_ready = 1'b1;
-  assign disc_bus.rsp_valid = disc_bus.req_valid;
-  assign disc_bus.rsp_error = 1'b1;
-  assign disc_bus.rsp_rdata = '0;
-
-  assign loop_bus.req_ready = 1'b1;
-  assign loop_bus.rsp_valid = loop_bus.req_valid;
-  assign loop_bus.rsp_error = 1'b1;
-  assign loop_bus.rsp_rdata = '0;
-
-  assign seq_bus.req_ready = 1'b1;
-  assign seq_bus.rsp_valid = seq_bus.req_valid;
-  assign seq_bus.rsp_error = 1'b1;
-  assign seq_bus.rsp_rdata = '0;
-
-  assign meas_bus.req_ready = 1'b1;
-  assign meas_bus.rsp_valid = meas_bus.req_valid;
-  assign meas_bus.rsp_error = 1'b1;
-  assign meas_bus.rsp_rdata = '0;
 
   assign acq_bus.req_ready = 1'b1;
   assign acq_bus.rsp_valid = acq_bus.req_valid;
   assign acq_bus.rsp_error = 1'b1;
   assign acq_bus.rsp_rdata = '0;
 
-  assign dma_bus.req_ready = 1'b1;
-  assign dma_bus.rsp_valid = dma_bus.req_valid;
-  assign dma_bus.rsp_error = 1'b1;
-  assign dma_bus.rsp_rdata = '0;
-
-  // Events of units not built yet
-  assign events.stale_drop_loop = '0;
-  assign events.meas_overrun = '0;
-  assign events.meas_epoch = 1'b0;
-  assign events.recfifo_overflow = '0;
-  assign events.meas_ring_full = '0;
-  assign events.sym_ring_full = '0;
-  assign events.dma_resp_err = '0;
-  assign events.meas_ring_thr = 1'b0;
-  assign events.sym_ring_thr = 1'b0;
   assign events.acq_refused = '0;
   assign events.acq_done = 1'b0;
-  assign events.chan_event = 1'b0;
-
-  // DMA master not built yet
-  assign m_axi_awvalid = 1'b0;
-  assign m_axi_awid = '0;
-  assign m_axi_awaddr = '0;
-  assign m_axi_awlen = '0;
-  assign m_axi_awsize = '0;
-  assign m_axi_awburst = '0;
-  assign m_axi_awcache = '0;
-  assign m_axi_awprot = '0;
-  assign m_axi_wvalid = 1'b0;
-  assign m_axi_wdata = '0;
-  assign m_axi_wstrb = '0;
-  assign m_axi_wlast = 1'b0;
-  assign m_axi_bready = 1'b1;
 
 endmodule

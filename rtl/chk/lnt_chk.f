@@ -9,9 +9,19 @@ rtl/chk/lnt_code_mem_chk.sv
 rtl/chk/lnt_code_prefetch_chk.sv
 rtl/chk/lnt_corr_chk.sv
 rtl/chk/lnt_dump_chk.sv
+rtl/chk/lnt_disc_chk.sv
+rtl/chk/lnt_chan_seq_chk.sv
+rtl/chk/lnt_loop_chk.sv
+rtl/chk/lnt_meas_chk.sv
+rtl/chk/lnt_dma_chk.sv
 rtl/chk/lnt_bind.sv
 rtl/chk/lnt_bind_smp.sv
 rtl/chk/lnt_bind_nco.sv
 rtl/chk/lnt_bind_code.sv
 rtl/chk/lnt_bind_corr.sv
 rtl/chk/lnt_bind_dump.sv
+rtl/chk/lnt_bind_disc.sv
+rtl/chk/lnt_bind_chan_seq.sv
+rtl/chk/lnt_bind_loop.sv
+rtl/chk/lnt_bind_meas.sv
+rtl/chk/lnt_bind_dma.sv
