@@ -21,7 +21,13 @@ TESTS = $(shell sed -e 's/#.*//' $(TEST_LIST) 2>/dev/null)
 
 # Unit testbenches: test NAME_unit lives in dv/unit/NAME/ with the file list
 # NAME.f, the top module lnt_NAME_tb and its own C++ files.
-UNIT_TESTS := code_mem_unit
+UNIT_TESTS := code_mem_unit loop_unit pullin_unit
+
+# Unit benches that also link the C++ model
+UNIT_MODEL_TESTS := loop_unit pullin_unit
+
+# pullin_unit runs the loop-path bench with its C++ files
+UNIT_CPP_DIR_pullin_unit := dv/unit/loop
 
 # Units whose mutants run in CI
 MUTANT_UNITS := lnt_smp_in lnt_regs lnt_code_mem lnt_nco lnt_corr lnt_dump
@@ -207,7 +213,8 @@ $(BUILD)/test/verilator/%.result: $(VL_DIR)/build.ok
 
 unit_dir = dv/unit/$(patsubst %_unit,%,$(1))
 unit_top = lnt_$(patsubst %_unit,%,$(1))_tb
-unit_cpp = $(abspath $(wildcard $(call unit_dir,$(1))/*.cpp))
+unit_cpp = $(abspath $(wildcard $(or $(UNIT_CPP_DIR_$(1)),$(call unit_dir,$(1)))/*.cpp) \
+  $(if $(filter $(1),$(UNIT_MODEL_TESTS)),$(MODEL_SRC)))
 
 $(BUILD)/unit/%/lib.ok: FORCE
 	@mkdir -p $(@D)

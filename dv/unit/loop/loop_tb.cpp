@@ -1,0 +1,1544 @@
+// Unit bench of the loop path, closed through the model NCO and the correlator generator
+#include <ucontext.h>
+
+#include <algorithm>
+#include <array>
+#include <cmath>
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "lnt_loop_model.h"
+#include "lnt_regs.h"
+#include "svdpi.h"
+
+namespace {
+
+using lnt::ChannelConfig;
+using lnt::CorrelatorGenerator;
+using lnt::DiscRecord;
+using lnt::IntgRecord;
+using lnt::LoopCommit;
+using lnt::LoopProfile;
+using lnt::LoopRequest;
+using lnt::ModelNco;
+using lnt::Wipe;
+
+constexpr unsigned kChannels = lnt::kChannels;
+
+// Record fields, in the numbering of lnt_loop_tb.sv
+enum Field : unsigned {
+  kFChannel = 0,
+  kFGen = 1,
+  kFEpoch = 2,
+  kFEpochs = 3,
+  kFMode = 4,
+  kFFlags = 5,
+  kFWipe = 6,
+  kFB1cFreq = 7,
+  kFB1iFreq = 8,
+  kFCodeFreq = 9,
+  kFSlewRate = 10,
+  kFSlewCount = 11,
+  kFSteps = 12,
+  kFNextB1c = 13,
+  kFNextB1i = 14,
+  kFNextEpochs = 15,
+  kFSumI = 16,
+  kFSumQ = 25,
+  kFFllCross = 34,
+  kFFllDot = 35,
+  kFPrefPilot = 16,
+  kFFourQuadrant = 17,
+  kFEPll = 18,
+  kFEFll = 19,
+  kFDll = 20,
+  kFEScCoherent = 21,
+  kFEScNoncoherent = 22,
+  kFCn0 = 23,
+  kFPllMetric = 24,
+  kFScMetric = 25,
+  kFPromptIRe = 26,
+  kFPromptIIm = 27,
+  kFPromptCRe = 28,
+  kFPromptCIm = 29,
+  kFState = 16,
+  kFCommit = 17,
+  kFScClosed = 18,
+  kFStepB1c = 19,
+  kFReqEPll = 20,
+  kFReqEFll = 21,
+  kFReqDll = 22,
+  kFReqESc = 23,
+  kFieldCount = 36
+};
+
+// Shadow fields of shadow_wr_t
+enum ShadowField : unsigned {
+  kShadowB1cFreq = 0,
+  kShadowB1iFreq = 1,
+  kShadowCodeFreq = 2,
+  kShadowSlewRate = 3,
+  kShadowSlewCount = 4,
+  kShadowStep = 5,
+  kShadowCommit = 7
+};
+
+// Limits of the bench, in core cycles
+constexpr uint64_t kAccessTimeout = 2000;
+constexpr uint64_t kAckTimeout = 4000;
+constexpr uint64_t kRecordTimeout = 20000;
+constexpr uint64_t kStopWindow = 64;
+constexpr uint64_t kThroughputLimit = 10000;
+constexpr uint64_t kWatchdog = 400000000;
+
+// Pull-in trials: R21 target as the lock part of the present states reach it.
+// At least 95% of the trials must declare PLL lock within 400 epochs.
+constexpr unsigned kPullInTrials = 50;
+// 60 dB-Hz checks the loop itself, in loop_unit. 40 dB-Hz is the requirement,
+// run alone as pullin_unit.
+constexpr double kPullInLoopCn0 = 60.0;
+constexpr double kPullInTargetCn0 = 40.0;
+constexpr unsigned kLockEpochLimit = 400;
+constexpr double kLockRateRequired = 0.95;
+
+class Task {
+ public:
+  void start(std::function<void()> body) {
+    body_ = std::move(body);
+    stack_.resize(1 << 21);
+    getcontext(&task_context_);
+    task_context_.uc_stack.ss_sp = stack_.data();
+    task_context_.uc_stack.ss_size = stack_.size();
+    task_context_.uc_link = &sim_context_;
+    makecontext(&task_context_, reinterpret_cast<void (*)()>(&Task::entry), 0);
+    current_ = this;
+  }
+  void resume() {
+    if (done_) return;
+    current_ = this;
+    swapcontext(&sim_context_, &task_context_);
+  }
+  void yield() { swapcontext(&task_context_, &sim_context_); }
+  bool done() const { return done_; }
+
+ private:
+  static void entry() {
+    current_->body_();
+    current_->done_ = true;
+  }
+  static Task *current_;
+  std::function<void()> body_;
+  std::vector<char> stack_;
+  ucontext_t sim_context_{};
+  ucontext_t task_context_{};
+  bool done_ = false;
+};
+
+Task *Task::current_ = nullptr;
+
+// Values the design drove in the cycle that just ended
+struct Outputs {
+  bool rst_n = false;
+  bool intg_ready = false;
+  bool loop_ack = false;
+  uint32_t stop = 0;
+  uint32_t single_epoch = 0;
+  uint32_t pilot_confirmed = 0;
+  uint32_t stale_drop_loop = 0;
+  bool chan_event = false;
+  bool req_ready = false;
+  bool rsp_valid = false;
+  bool rsp_error = false;
+  uint32_t rsp_rdata = 0;
+};
+
+// Values the bench drives in the next cycle
+struct Inputs {
+  bool rst_n = false;
+  bool intg_valid = false;
+  bool shadow_ready = true;
+  bool start_valid = false;
+  unsigned start_channel = 0;
+  unsigned start_gen = 0;
+  unsigned start_mode = 0;
+  uint32_t start_tick = 0;
+  uint32_t start_b1c = 0;
+  uint32_t start_b1i = 0;
+  bool req_valid = false;
+  bool req_write = false;
+  uint32_t req_addr = 0;
+  uint32_t req_wdata = 0;
+  uint32_t req_wstrb = 0xF;
+};
+
+// An integration handed to lnt_disc with the sequencer levels it was taken with
+struct Presented {
+  IntgRecord intg;
+  bool single_epoch = false;
+  bool pilot_confirmed = false;
+};
+
+struct Expected {
+  LoopRequest request;
+  bool stop = false;
+};
+
+struct Channel {
+  unsigned run = 0;
+  bool start_late = false;
+  unsigned gen = 0;
+  Wipe phases;
+  ChannelConfig config;
+  ModelNco nco;
+  std::unique_ptr<CorrelatorGenerator> generator;
+  std::deque<Presented> presented;
+  std::deque<Expected> expected;
+  std::deque<LoopCommit> commits;
+  std::deque<DiscRecord> discs;
+  // Shadow writes of the update in progress
+  LoopCommit shadow;
+  unsigned shadow_fields = 0;
+  // Records offered and not yet through the loop
+  unsigned outstanding = 0;
+  uint64_t stops_expected = 0;
+  uint64_t stops_seen = 0;
+  uint64_t stop_due = 0;
+  // Observed in the last record
+  LoopRequest last_request;
+  DiscRecord last_disc;
+  unsigned epochs = 0;
+  int lock_epoch = -1;
+  uint64_t last_commit_cycle = 0;
+  unsigned step_requests = 0;
+  unsigned step_commits = 0;
+  bool allow_step = false;
+};
+
+struct PhaseWrite {
+  uint64_t cycle;
+  unsigned channel;
+  bool nh;
+  bool valid;
+  unsigned offset;
+};
+
+struct Access {
+  bool write = false;
+  uint32_t addr = 0;
+  uint32_t wdata = 0;
+  bool done = false;
+  bool error = false;
+  uint32_t rdata = 0;
+};
+
+struct Bench;
+Bench *bench = nullptr;
+
+struct Bench {
+  lnt::Rng rng;
+  bool verbose = false;
+  bool target_only = false;
+  uint64_t now = 0;
+  uint64_t errors = 0;
+  uint64_t checks = 0;
+  Task task;
+  Outputs out;
+  Inputs in;
+  bool channels_changed = true;
+  bool finished = false;
+
+  std::array<Channel, kChannels> channels;
+  std::array<LoopProfile, lnt::kProfiles> profiles{};
+  std::array<lnt::LoopBandwidths, lnt::kProfiles> bandwidths{};
+  lnt::LoopConstants constants;
+  lnt::DiscSettings disc_settings;
+  lnt::SeqSettings seq_settings;
+  lnt::DiscReference disc_ref;
+  lnt::SeqReference seq_ref;
+  lnt::LoopReference loop_ref;
+  uint32_t nh_code = 0x00072B20u;
+  uint32_t ctrl = 1;
+
+  // Records on offer to lnt_disc, oldest first
+  std::deque<Presented> offers;
+  std::array<int64_t, kFieldCount> record{};
+  std::vector<PhaseWrite> phase_writes;
+  uint64_t stale_drops_seen = 0;
+  uint64_t chan_events = 0;
+  uint64_t disc_records = 0;
+  uint64_t disc_mismatches = 0;
+  uint64_t commits_checked = 0;
+  uint64_t requests_checked = 0;
+
+  // Host access in progress
+  Access *access = nullptr;
+  bool access_taken = false;
+  uint64_t access_start = 0;
+
+  explicit Bench(uint64_t seed) : rng(seed) {}
+
+  // Reporting
+  void fail(const char *format, ...) __attribute__((format(printf, 2, 3))) {
+    ++errors;
+    va_list args;
+    va_start(args, format);
+    std::printf("[%s] ERROR at cycle %llu: ", test_name(), static_cast<unsigned long long>(now));
+    std::vprintf(format, args);
+    std::printf("\n");
+    va_end(args);
+  }
+  void note(const char *format, ...) __attribute__((format(printf, 2, 3))) {
+    va_list args;
+    va_start(args, format);
+    std::printf("[%s] ", test_name());
+    std::vprintf(format, args);
+    std::printf("\n");
+    va_end(args);
+  }
+  void check(bool condition, const char *format, ...) __attribute__((format(printf, 3, 4))) {
+    ++checks;
+    if (condition) return;
+    ++errors;
+    va_list args;
+    va_start(args, format);
+    std::printf("[%s] ERROR at cycle %llu: ", test_name(), static_cast<unsigned long long>(now));
+    std::vprintf(format, args);
+    std::printf("\n");
+    va_end(args);
+  }
+
+  void tick(unsigned cycles = 1) {
+    for (unsigned i = 0; i < cycles; ++i) task.yield();
+  }
+
+  // Host access over the register bus of the window
+  Access host(bool write, uint32_t addr, uint32_t wdata = 0) {
+    Access a;
+    a.write = write;
+    a.addr = addr;
+    a.wdata = wdata;
+    access = &a;
+    access_taken = false;
+    access_start = now;
+    while (!a.done) {
+      tick();
+      if (now - access_start > kAccessTimeout) {
+        fail("register access to 0x%05x got no response", addr);
+        break;
+      }
+    }
+    access = nullptr;
+    return a;
+  }
+  uint32_t read(uint32_t addr) {
+    const Access a = host(false, addr);
+    check(!a.error, "read of 0x%05x refused", addr);
+    return a.rdata;
+  }
+  void write(uint32_t addr, uint32_t data) {
+    const Access a = host(true, addr, data);
+    check(!a.error, "write of 0x%08x to 0x%05x refused", data, addr);
+  }
+  void expect_read(uint32_t addr, uint32_t value, const char *what) {
+    const uint32_t got = read(addr);
+    check(got == value, "%s reads 0x%08x, expected 0x%08x", what, got, value);
+  }
+  void expect_refused(bool write_access, uint32_t addr, uint32_t data, const char *what) {
+    const Access a = host(write_access, addr, data);
+    check(a.error, "%s was not refused", what);
+    check(a.rdata == 0, "%s returned data 0x%08x", what, a.rdata);
+  }
+
+  // One clock edge: outputs of the last cycle in, inputs of the next out
+  int cycle() {
+    ++now;
+    if (!out.rst_n) {
+      out.rsp_valid = false;
+      out.loop_ack = false;
+      out.stop = 0;
+      out.stale_drop_loop = 0;
+      out.chan_event = false;
+    }
+
+    // Record taken by lnt_disc
+    if (in.intg_valid && out.intg_ready && !offers.empty()) {
+      Presented p = offers.front();
+      offers.pop_front();
+      p.single_epoch = (out.single_epoch >> p.intg.channel) & 1u;
+      p.pilot_confirmed = (out.pilot_confirmed >> p.intg.channel) & 1u;
+      channels[p.intg.channel].presented.push_back(p);
+    }
+
+    // Host port
+    if (access && in.req_valid && out.req_ready) access_taken = true;
+    if (out.rsp_valid) {
+      if (access && access_taken && !access->done) {
+        access->done = true;
+        access->error = out.rsp_error;
+        access->rdata = out.rsp_rdata;
+      } else {
+        fail("register response with no access open");
+      }
+    }
+
+    // Stop pulses act as an NCO_START STOP
+    for (unsigned c = 0; c < kChannels; ++c) {
+      if (!((out.stop >> c) & 1u)) continue;
+      Channel &ch = channels[c];
+      ++ch.stops_seen;
+      if (ch.stops_seen > ch.stops_expected) {
+        fail("stop pulse of channel %u that the sequencer reference did not ask for", c);
+        ch.stops_expected = ch.stops_seen;
+      }
+      if (ch.run != 0) {
+        ch.run = 0;
+        ch.gen = (ch.gen + 1) & 0xFFu;
+        ch.nco.stop();
+        seq_ref.on_run(c, 0, false);
+        channels_changed = true;
+      }
+    }
+    for (unsigned c = 0; c < kChannels; ++c) {
+      Channel &ch = channels[c];
+      if (ch.stops_seen < ch.stops_expected && now > ch.stop_due) {
+        fail("channel %u: no stop pulse within %llu cycles of the record that left tracking", c,
+             static_cast<unsigned long long>(kStopWindow));
+        ch.stops_seen = ch.stops_expected;
+      }
+    }
+    stale_drops_seen += out.stale_drop_loop;
+    if (out.chan_event) ++chan_events;
+
+    task.resume();
+    if (task.done()) finished = true;
+
+    // Drive the next cycle
+    in.req_valid = false;
+    if (access && !access_taken && !access->done && in.rst_n) {
+      in.req_valid = true;
+      in.req_write = access->write;
+      in.req_addr = access->addr;
+      in.req_wdata = access->wdata;
+      in.req_wstrb = 0xF;
+    }
+    in.intg_valid = !offers.empty() && in.rst_n;
+    if (now > kWatchdog) finished = true;
+    return finished ? 1 : 0;
+  }
+
+  // Records from the design
+
+  void on_disc() {
+    ++disc_records;
+    DiscRecord d;
+    d.channel = unsigned(record[kFChannel]);
+    d.gen = unsigned(record[kFGen]);
+    d.epoch = unsigned(record[kFEpoch]);
+    d.epochs = unsigned(record[kFEpochs]);
+    d.mode = unsigned(record[kFMode]);
+    d.first = record[kFFlags] & 1;
+    d.underrun = (record[kFFlags] >> 1) & 1;
+    d.lost = (record[kFFlags] >> 2) & 1;
+    d.wipe = unpack_wipe(uint64_t(record[kFWipe]));
+    d.force = force_of(record);
+    d.pref_pilot = record[kFPrefPilot] != 0;
+    d.four_quadrant = record[kFFourQuadrant] != 0;
+    d.e_pll = int32_t(record[kFEPll]);
+    d.e_fll = int32_t(record[kFEFll]);
+    d.dll = int32_t(record[kFDll]);
+    d.e_sc_coherent = int32_t(record[kFEScCoherent]);
+    d.e_sc_noncoherent = int32_t(record[kFEScNoncoherent]);
+    d.cn0 = unsigned(record[kFCn0]);
+    d.pll_metric = int32_t(int16_t(record[kFPllMetric]));
+    d.sc_metric = int32_t(int16_t(record[kFScMetric]));
+    d.prompt_i_re = int32_t(record[kFPromptIRe]);
+    d.prompt_i_im = int32_t(record[kFPromptIIm]);
+    d.prompt_c_re = int32_t(record[kFPromptCRe]);
+    d.prompt_c_im = int32_t(record[kFPromptCIm]);
+
+    if (d.channel >= kChannels) {
+      fail("discriminator record of channel %u", d.channel);
+      return;
+    }
+    Channel &ch = channels[d.channel];
+    if (ch.presented.empty()) {
+      fail("discriminator record of channel %u with no integration taken", d.channel);
+      return;
+    }
+    const Presented p = ch.presented.front();
+    ch.presented.pop_front();
+    const lnt::DiscExpect x = disc_ref.compute(p.intg, p.single_epoch, p.pilot_confirmed, disc_settings);
+    const std::string why = lnt::DiscReference::compare(x, d, p.intg);
+    ++checks;
+    if (!why.empty()) {
+      ++disc_mismatches;
+      fail("channel %u epoch %u discriminators: %s", d.channel, d.epoch, why.c_str());
+    }
+    ch.last_disc = d;
+    ch.discs.push_back(d);
+    if (ch.discs.size() > 64) ch.discs.pop_front();
+
+    const lnt::SeqStep s = seq_ref.on_disc(d, ch.gen, seq_settings);
+    Expected e;
+    e.request = s.request;
+    e.stop = s.stop;
+    ch.expected.push_back(e);
+    if (s.stop) {
+      ++ch.stops_expected;
+      ch.stop_due = now + kStopWindow;
+    }
+    if (s.declared && ch.lock_epoch < 0) ch.lock_epoch = int(ch.epochs + d.epochs);
+    if (verbose && (s.declared || s.stop)) {
+      note("ch %u epoch %u: reference %s", d.channel, d.epoch, s.declared ? "declares PLL lock" : "leaves tracking");
+    }
+  }
+
+  void on_loop_request() {
+    LoopRequest r;
+    r.channel = unsigned(record[kFChannel]);
+    r.gen = unsigned(record[kFGen]);
+    r.epoch = unsigned(record[kFEpoch]);
+    r.epochs = unsigned(record[kFEpochs]);
+    r.mode = unsigned(record[kFMode]);
+    r.first = record[kFFlags] & 1;
+    r.force = force_of(record);
+    r.state = unsigned(record[kFState]);
+    r.commit = record[kFCommit] != 0;
+    r.sc_closed = record[kFScClosed] != 0;
+    r.step_b1c = record[kFStepB1c] != 0;
+    r.e_pll = int32_t(record[kFReqEPll]);
+    r.e_fll = int32_t(record[kFReqEFll]);
+    r.dll = int32_t(record[kFReqDll]);
+    r.e_sc = int32_t(record[kFReqESc]);
+    if (r.channel >= kChannels) {
+      fail("loop request of channel %u", r.channel);
+      return;
+    }
+    Channel &ch = channels[r.channel];
+    ++requests_checked;
+    if (ch.expected.empty()) {
+      fail("loop request of channel %u with no discriminator record before it", r.channel);
+    } else {
+      const LoopRequest &x = ch.expected.front().request;
+      const bool header = r.gen == x.gen && r.epoch == x.epoch && r.epochs == x.epochs &&
+                          r.mode == x.mode && r.first == x.first;
+      check(header, "channel %u loop request header gen %u epoch %u N %u mode %u, expected gen %u epoch %u "
+            "N %u mode %u", r.channel, r.gen, r.epoch, r.epochs, r.mode, x.gen, x.epoch, x.epochs, x.mode);
+      check(same_force(r.force, x.force), "channel %u loop request force words differ from the record",
+            r.channel);
+      check(r.e_pll == x.e_pll && r.e_fll == x.e_fll && r.dll == x.dll,
+            "channel %u loop request errors differ from the discriminators", r.channel);
+      check(r.state == x.state, "channel %u epoch %u: loop request state %s, expected %s", r.channel, r.epoch,
+            lnt::state_name(r.state), lnt::state_name(x.state));
+      check(r.commit == x.commit, "channel %u epoch %u state %s: commit %d, expected %d", r.channel, r.epoch,
+            lnt::state_name(x.state), r.commit, x.commit);
+      check(!r.sc_closed, "channel %u: subcarrier branch closed in state %s", r.channel,
+            lnt::state_name(r.state));
+      if (r.step_b1c) {
+        ++ch.step_requests;
+        check(ch.allow_step, "channel %u epoch %u: B1C step requested with no pilot check running",
+              r.channel, r.epoch);
+      }
+      ch.expected.pop_front();
+    }
+    ch.last_request = r;
+    ch.epochs += r.epochs;
+    if (verbose) {
+      note("ch %u epoch %5u N %2u %-8s commit %d step %d cn0 %6.2f pll %6.3f e_pll %+.4f e_fll %+.4f dll %+.4f",
+           r.channel, r.epoch, r.epochs, lnt::state_name(r.state), r.commit, r.step_b1c, ch.last_disc.cn0 / 256.0,
+           ch.last_disc.pll_metric / 32768.0, r.e_pll / lnt::kAngleScale, r.e_fll / lnt::kAngleScale,
+           r.dll / lnt::kRatioScale);
+    }
+
+    LoopCommit c;
+    switch (loop_ref.update(r, profiles, constants, c)) {
+      case lnt::LoopReference::Outcome::kCommit:
+        ch.commits.push_back(c);
+        break;
+      case lnt::LoopReference::Outcome::kStale:
+      case lnt::LoopReference::Outcome::kHeld:
+        if (ch.outstanding > 0) --ch.outstanding;
+        break;
+    }
+  }
+
+  void on_shadow(unsigned channel, unsigned gen, unsigned field, uint32_t data) {
+    if (channel >= kChannels) {
+      fail("shadow write of channel %u", channel);
+      return;
+    }
+    Channel &ch = channels[channel];
+    if (field != kShadowCommit) {
+      if (ch.shadow_fields == 0) ch.shadow = LoopCommit{};
+      ch.shadow.gen = gen;
+      switch (field) {
+        case kShadowB1cFreq: ch.shadow.b1c_freq = data; break;
+        case kShadowB1iFreq: ch.shadow.b1i_freq = data; break;
+        case kShadowCodeFreq: ch.shadow.code_freq = data; break;
+        case kShadowSlewRate: ch.shadow.slew_rate = int32_t(data); break;
+        case kShadowSlewCount: ch.shadow.slew_count = data; break;
+        case kShadowStep: ch.shadow.step = data; break;
+        default: fail("shadow write of channel %u to field %u", channel, field); break;
+      }
+      ch.shadow_fields |= 1u << field;
+      return;
+    }
+
+    LoopCommit got = ch.shadow;
+    got.channel = channel;
+    got.fields = data & 0x1Fu;
+    got.gen = (data >> 8) & 0xFFu;
+    got.tag = (data >> 16) & 0x7FFFu;
+    const unsigned written = ch.shadow_fields;
+    ch.shadow_fields = 0;
+    check(gen == got.gen, "channel %u commit carries gen %u in the write and %u in its data", channel, gen,
+          got.gen);
+    ch.last_commit_cycle = now;
+    if (ch.commits.empty()) {
+      fail("channel %u committed fields 0x%02x with no update expected", channel, got.fields);
+      return;
+    }
+    const LoopCommit x = ch.commits.front();
+    ch.commits.pop_front();
+    if (ch.outstanding > 0) --ch.outstanding;
+    ++commits_checked;
+    check_commit(channel, got, written, x);
+    if (got.fields & lnt::kFieldStep) ++ch.step_commits;
+    if (ch.run == 2) ch.nco.commit(got, int(got.tag));
+  }
+
+  void check_commit(unsigned channel, const LoopCommit &got, unsigned written, const LoopCommit &x) {
+    std::string why;
+    auto add = [&why](const char *format, auto... values) {
+      char text[160];
+      std::snprintf(text, sizeof text, format, values...);
+      why += (why.empty() ? "" : ", ") + std::string(text);
+    };
+    if (got.fields != x.fields) add("fields 0x%02x expected 0x%02x", got.fields, x.fields);
+    if (got.gen != x.gen) add("gen %u expected %u", got.gen, x.gen);
+    if (got.tag != x.tag) add("tag %u expected %u", got.tag, x.tag);
+    if ((x.fields & lnt::kFieldB1cFreq) && got.b1c_freq != x.b1c_freq) {
+      add("B1C_FREQ 0x%08x expected 0x%08x", got.b1c_freq, x.b1c_freq);
+    }
+    if ((x.fields & lnt::kFieldB1iFreq) && got.b1i_freq != x.b1i_freq) {
+      add("B1I_FREQ 0x%08x expected 0x%08x", got.b1i_freq, x.b1i_freq);
+    }
+    if ((x.fields & lnt::kFieldCodeFreq) && got.code_freq != x.code_freq) {
+      add("CODE_FREQ 0x%08x expected 0x%08x", got.code_freq, x.code_freq);
+    }
+    if ((x.fields & lnt::kFieldSlew) && (got.slew_rate != x.slew_rate || got.slew_count != x.slew_count)) {
+      add("slew %d x %u expected %d x %u", got.slew_rate, got.slew_count, x.slew_rate, x.slew_count);
+    }
+    if ((x.fields & lnt::kFieldStep) && got.step != x.step) add("step %u expected %u", got.step, x.step);
+    // Every committed field must have been written with this update
+    const unsigned needed = field_writes(got.fields);
+    if ((written & needed) != needed) add("fields committed without their writes (written 0x%02x)", written);
+    ++checks;
+    if (!why.empty()) fail("channel %u update of epoch %u: %s", channel, x.tag, why.c_str());
+  }
+
+  static unsigned field_writes(unsigned fields) {
+    unsigned w = 0;
+    if (fields & lnt::kFieldB1cFreq) w |= 1u << kShadowB1cFreq;
+    if (fields & lnt::kFieldB1iFreq) w |= 1u << kShadowB1iFreq;
+    if (fields & lnt::kFieldCodeFreq) w |= 1u << kShadowCodeFreq;
+    if (fields & lnt::kFieldSlew) w |= (1u << kShadowSlewRate) | (1u << kShadowSlewCount);
+    if (fields & lnt::kFieldStep) w |= 1u << kShadowStep;
+    return w;
+  }
+
+  static Wipe unpack_wipe(uint64_t word) {
+    Wipe w;
+    w.sec_offset = unsigned(word & 0x7FFu);
+    w.nh_offset = unsigned((word >> 11) & 0x1Fu);
+    w.nh_valid = (word >> 16) & 1u;
+    w.sec_valid = (word >> 17) & 1u;
+    return w;
+  }
+  static uint64_t pack_wipe(const Wipe &w) {
+    return uint64_t(w.sec_offset & 0x7FFu) | (uint64_t(w.nh_offset & 0x1Fu) << 11) |
+           (uint64_t(w.nh_valid) << 16) | (uint64_t(w.sec_valid) << 17);
+  }
+  static lnt::ForceWords force_of(const std::array<int64_t, kFieldCount> &f) {
+    lnt::ForceWords w;
+    w.b1c_freq = uint32_t(f[kFB1cFreq]);
+    w.b1i_freq = uint32_t(f[kFB1iFreq]);
+    w.code_freq = uint32_t(f[kFCodeFreq]);
+    w.slew_rate = int32_t(f[kFSlewRate]);
+    w.slew_count = uint32_t(f[kFSlewCount]) & 0xFFFFu;
+    w.step_b1c = f[kFSteps] & 1;
+    w.step_b1i = (f[kFSteps] >> 1) & 1;
+    w.next_b1c_freq = uint32_t(f[kFNextB1c]);
+    w.next_b1i_freq = uint32_t(f[kFNextB1i]);
+    w.next_epochs = unsigned(f[kFNextEpochs]);
+    return w;
+  }
+  static bool same_force(const lnt::ForceWords &a, const lnt::ForceWords &b) {
+    return a.b1c_freq == b.b1c_freq && a.b1i_freq == b.b1i_freq && a.code_freq == b.code_freq &&
+           a.slew_rate == b.slew_rate && a.slew_count == b.slew_count && a.step_b1c == b.step_b1c &&
+           a.step_b1i == b.step_b1i && a.next_b1c_freq == b.next_b1c_freq &&
+           a.next_b1i_freq == b.next_b1i_freq && a.next_epochs == b.next_epochs;
+  }
+
+  int64_t intg_field(unsigned field) const {
+    if (offers.empty()) return 0;
+    const IntgRecord &r = offers.front().intg;
+    switch (field) {
+      case kFChannel: return r.channel;
+      case kFGen: return r.gen;
+      case kFEpoch: return r.epoch;
+      case kFEpochs: return r.epochs;
+      case kFMode: return r.mode;
+      case kFFlags: return int64_t(r.first) | (int64_t(r.underrun) << 1) | (int64_t(r.lost) << 2);
+      case kFWipe: return int64_t(pack_wipe(r.wipe));
+      case kFB1cFreq: return r.force.b1c_freq;
+      case kFB1iFreq: return r.force.b1i_freq;
+      case kFCodeFreq: return r.force.code_freq;
+      case kFSlewRate: return r.force.slew_rate;
+      case kFSlewCount: return r.force.slew_count;
+      case kFSteps: return int64_t(r.force.step_b1c) | (int64_t(r.force.step_b1i) << 1);
+      case kFNextB1c: return r.force.next_b1c_freq;
+      case kFNextB1i: return r.force.next_b1i_freq;
+      case kFNextEpochs: return r.force.next_epochs;
+      case kFFllCross: return r.fll_cross;
+      case kFFllDot: return r.fll_dot;
+      default:
+        if (field >= kFSumI && field < kFSumI + lnt::kCorrelators) return r.re[field - kFSumI];
+        if (field >= kFSumQ && field < kFSumQ + lnt::kCorrelators) return r.im[field - kFSumQ];
+        return 0;
+    }
+  }
+
+  // Scenario helpers
+
+  void reset() {
+    in.rst_n = false;
+    channels_changed = true;
+    tick(4);
+    in.rst_n = true;
+    tick(4);
+  }
+
+  void program_profiles() {
+    for (unsigned p = 0; p < lnt::kProfiles; ++p) {
+      const LoopProfile &x = profiles[p];
+      write(LNT_PROF_PLL_K1(p), x.pll_k1.reg());
+      write(LNT_PROF_PLL_K2(p), x.pll_k2.reg());
+      write(LNT_PROF_PLL_K3(p), x.pll_k3.reg());
+      write(LNT_PROF_FLL_K1(p), x.fll_k1.reg());
+      write(LNT_PROF_FLL_K2(p), x.fll_k2.reg());
+      write(LNT_PROF_DLL_K1(p), x.dll_k1.reg());
+      write(LNT_PROF_DLL_K2(p), x.dll_k2.reg());
+      write(LNT_PROF_SC_K1(p), x.sc_k1.reg());
+      write(LNT_PROF_SC_K2(p), x.sc_k2.reg());
+      write(LNT_PROF_PULLIN_AVG(p), x.pullin_log2);
+    }
+  }
+
+  void set_disc_settings(int32_t scale, unsigned shift) {
+    write(LNT_DISC_CN0_SCALE, uint32_t(scale) & 0xFFFFu);
+    write(LNT_DISC_LOCK_FILTER, shift);
+    disc_settings.cn0_scale = scale;
+    disc_settings.shift = shift;
+  }
+
+  // Configuration of a channel as lnt_regs would hold it
+  void configure(unsigned c, unsigned mode, unsigned epochs, unsigned profile_word) {
+    ChannelConfig &k = channels[c].config;
+    k.mode = mode;
+    k.epochs = epochs;
+    k.spacing_b1i = 8;
+    k.spacing_b1c = 4;
+    k.profile = profile_word;
+    channels_changed = true;
+  }
+
+  // A GO as lnt_nco runs it: generation, starting, the loop's start handshake, running at S0
+  bool start_channel(unsigned c, const lnt::NcoStart &staged, const lnt::SignalTruth &truth) {
+    Channel &ch = channels[c];
+    drain(c);
+    ch.gen = (ch.gen + 1) & 0xFFu;
+    ch.run = 1;
+    ch.start_late = false;
+    channels_changed = true;
+    seq_ref.on_run(c, 1, false);
+    tick(2);
+    in.start_valid = true;
+    in.start_channel = c;
+    in.start_gen = ch.gen;
+    in.start_mode = ch.config.mode;
+    in.start_tick = staged.code_tick;
+    in.start_b1c = staged.b1c_freq;
+    in.start_b1i = staged.b1i_freq;
+    const uint64_t since = now;
+    bool acked = false;
+    while (!acked) {
+      tick();
+      acked = out.loop_ack;
+      if (now - since > kAckTimeout) break;
+    }
+    in.start_valid = false;
+    check(acked, "channel %u: no loop_ack for the start of generation %u", c, ch.gen);
+    loop_ref.start(c, ch.gen, ch.config.mode, staged.b1c_freq, staged.b1i_freq, staged.code_freq, ch.config);
+    tick(4);
+
+    // Start sample
+    lnt::NcoStart s = staged;
+    s.mode = ch.config.mode;
+    ch.nco.set_phase_registers(ch.phases);
+    ch.nco.start(s, ch.gen);
+    ch.generator = std::make_unique<CorrelatorGenerator>(truth);
+    ch.generator->start(ch.nco, ch.config.spacing_b1i, ch.config.spacing_b1c);
+    ch.run = 2;
+    ch.epochs = 0;
+    ch.lock_epoch = -1;
+    ch.step_requests = 0;
+    ch.step_commits = 0;
+    channels_changed = true;
+    seq_ref.on_run(c, 2, false);
+    tick(4);
+    return acked;
+  }
+
+  // The next integration of a running channel, offered to lnt_disc
+  void offer_integration(unsigned c) {
+    Channel &ch = channels[c];
+    const bool single_epoch = (out.single_epoch >> c) & 1u;
+    const bool pilot_confirmed = (out.pilot_confirmed >> c) & 1u;
+    ch.nco.set_phase_registers(ch.phases);
+    ch.nco.set_levels(single_epoch, pilot_confirmed);
+    ch.nco.set_epochs(ch.config.epochs);
+    Presented p;
+    p.intg = ch.generator->integrate(ch.nco, c, single_epoch);
+    offer(p.intg);
+  }
+
+  void offer(const IntgRecord &r) {
+    Presented p;
+    p.intg = r;
+    offers.push_back(p);
+    ++channels[r.channel].outstanding;
+  }
+
+  // Wait until every offered record is through the loop
+  bool drain_all(uint64_t limit = kRecordTimeout) {
+    const uint64_t since = now;
+    for (;;) {
+      bool busy = !offers.empty();
+      for (const Channel &ch : channels) busy = busy || ch.outstanding > 0;
+      if (!busy) break;
+      if (now - since > limit) {
+        for (unsigned c = 0; c < kChannels; ++c) {
+          if (channels[c].outstanding) {
+            fail("channel %u: %u record(s) not through the loop after %llu cycles", c,
+                 channels[c].outstanding, static_cast<unsigned long long>(limit));
+            channels[c].outstanding = 0;
+            channels[c].presented.clear();
+            channels[c].expected.clear();
+            channels[c].commits.clear();
+          }
+        }
+        offers.clear();
+        return false;
+      }
+      tick();
+    }
+    tick(8);
+    return true;
+  }
+  void drain(unsigned) { drain_all(); }
+
+  // One integration of one channel through the whole path
+  void step_channel(unsigned c) {
+    offer_integration(c);
+    drain_all();
+  }
+
+  unsigned seq_state(unsigned c) { return read(LNT_SEQ_CH_STATE(c)); }
+
+  void command(unsigned c, unsigned cmd, bool expect_ok = true) {
+    const Access a = host(true, LNT_SEQ_CH_CMD(c), cmd);
+    check(a.error != expect_ok, "SEQ_CH_CMD %u of channel %u: %s", cmd, c,
+          a.error ? "refused" : "taken");
+    if (a.error) return;
+    Channel &ch = channels[c];
+    const bool running = ch.run != 0;
+    seq_ref.command(c, cmd, ch.config.mode);
+    if ((cmd == lnt::kCmdStop || cmd == lnt::kCmdAcquire) && running) {
+      ++ch.stops_expected;
+      ch.stop_due = now + kStopWindow;
+    }
+    tick(kStopWindow);
+  }
+
+  // Test profiles designed with the firmware formulas. Profiles 0 and 1 serve
+  // the pull-in trials. Profiles 2 to 5 serve the functional runs with a
+  // second-order PLL, and 6 and 7 hold random coefficients for the words check.
+  void design_profiles() {
+    // The PLL must already be locked when PULL_IN ends, because PLL_LOCKED has
+    // to hold from within SEQ_LOSS_COUNT epochs of PLL_LOCK and the smoothed
+    // metric carries the pull-in history. So the pull-in profile closes a wide
+    // second-order PLL next to a first-order FLL. The PLL's proportional gain
+    // must exceed the FLL's, or the FLL damps the phase correction to a crawl.
+    lnt::LoopBandwidths pull;
+    pull.fll_hz = 15.0;
+    pull.fll_second_order = false;
+    pull.pll_hz = 40.0;
+    pull.pll_second_order = true;
+    pull.dll_hz = 5.0;
+    pull.pullin_log2 = 4;
+    lnt::LoopBandwidths lock;
+    lock.pll_hz = 30.0;
+    lock.dll_hz = 2.0;
+    lnt::LoopBandwidths quick_pull = pull;
+    quick_pull.fll_hz = 2.0;
+    quick_pull.pll_hz = 20.0;
+    quick_pull.pll_second_order = true;
+    lnt::LoopBandwidths quick_lock = lock;
+    quick_lock.pll_hz = 20.0;
+    quick_lock.pll_second_order = true;
+
+    bandwidths = {pull, lock, quick_pull, quick_lock, quick_pull, quick_lock, lock, lock};
+    profiles[0] = lnt::design_profile(pull, lnt::dll_gain_pilot(4));
+    profiles[1] = lnt::design_profile(lock, lnt::dll_gain_pilot(4));
+    profiles[2] = lnt::design_profile(quick_pull, lnt::dll_gain_pilot(4));
+    profiles[3] = lnt::design_profile(quick_lock, lnt::dll_gain_pilot(4));
+    profiles[4] = lnt::design_profile(quick_pull, lnt::dll_gain_b1i(8));
+    profiles[5] = lnt::design_profile(quick_lock, lnt::dll_gain_b1i(8));
+    for (unsigned p = 6; p < lnt::kProfiles; ++p) {
+      lnt::LoopBandwidths r;
+      r.pll_hz = 1.0 + 39.0 * rng.uniform();
+      r.fll_hz = 1.0 + 19.0 * rng.uniform();
+      r.dll_hz = 0.05 + 4.95 * rng.uniform();
+      r.sc_hz = 0.5 + 4.5 * rng.uniform();
+      r.pullin_log2 = unsigned(rng.below(8));
+      profiles[p] = lnt::design_profile(r, lnt::dll_gain_pilot(4));
+      bandwidths[p] = r;
+    }
+  }
+
+  static uint32_t profile_word(unsigned pullin, unsigned lock, unsigned coherent) {
+    return pullin | (lock << 4) | (coherent << 8);
+  }
+
+  // Staged context of a handoff with the given errors against the truth
+  static lnt::NcoStart handoff(unsigned mode, double doppler_hz, double doppler_error_hz, unsigned epoch,
+                               uint32_t phase) {
+    lnt::NcoStart s;
+    s.mode = mode;
+    const double f = doppler_hz + doppler_error_hz;
+    const uint32_t wc = uint32_t(int32_t(std::floor(f * lnt::kHzToWord + 0.5)));
+    const uint32_t wi = uint32_t(int32_t(std::floor((f * 109.0 / 110.0 - lnt::kFSc) * lnt::kHzToWord + 0.5)));
+    s.b1c_freq = wc;
+    s.b1c_phase = phase;
+    s.b1i_freq = wi;
+    s.b1i_phase = phase ^ 0x5A5A5A5Au;
+    if (mode == lnt::kModeB1iLegacy) {
+      s.code_freq = lnt::kLoopFTickReset + uint32_t(lnt::q763(wi + lnt::kLoopFScReset));
+    } else {
+      s.code_freq = lnt::kLoopFTickReset + uint32_t(lnt::q770(wc));
+    }
+    s.epoch = epoch;
+    s.code_tick = mode == lnt::kModeB1iLegacy ? 0 : (epoch % 10) * lnt::kTicksPerEpoch;
+    s.code_frac = 0;
+    return s;
+  }
+
+  // Tests, in the order of the checks they serve
+
+  void test_registers();
+  void test_discriminators();
+  void test_throughput();
+  void test_modes();
+  void test_sequencer();
+  void test_pull_in();
+  void pull_in_trials(double cn0);
+  void scenario();
+  unsigned finish_report();
+  const char *test_name() const;
+};
+
+void Bench::test_registers() {
+  note("registers");
+  expect_read(LNT_DISC_CN0_SCALE, 0, "DISC_CN0_SCALE");
+  expect_read(LNT_DISC_LOCK_FILTER, LNT_DISC_LOCK_FILTER_RESET, "DISC_LOCK_FILTER");
+  expect_refused(true, LNT_DISC_LOCK_FILTER, 0, "DISC_LOCK_FILTER SHIFT 0");
+  expect_refused(true, LNT_DISC_LOCK_FILTER, 11, "DISC_LOCK_FILTER SHIFT 11");
+  expect_read(LNT_DISC_LOCK_FILTER, LNT_DISC_LOCK_FILTER_RESET, "DISC_LOCK_FILTER after refusals");
+  write(LNT_DISC_CN0_SCALE, 0xFFFF8123u);
+  expect_read(LNT_DISC_CN0_SCALE, 0x8123u, "DISC_CN0_SCALE undefined bits");
+  write(LNT_DISC_CN0_SCALE, 0);
+  expect_refused(false, LNT_DISC_BASE + 0x008u, 0, "read of unmapped 0x05008");
+
+  for (unsigned p = 0; p < lnt::kProfiles; ++p) {
+    expect_read(LNT_PROF_PLL_K1(p), 0, "PROF_PLL_K1");
+    expect_read(LNT_PROF_SC_K2(p), 0, "PROF_SC_K2");
+    expect_read(LNT_PROF_PULLIN_AVG(p), LNT_PROF_PULLIN_AVG_RESET, "PROF_PULLIN_AVG");
+  }
+  write(LNT_PROF_DLL_K2(5), 0xFFFFFFFFu);
+  expect_read(LNT_PROF_DLL_K2(5), 0xFFFFFF3Fu, "PROF_DLL_K2 undefined bits");
+  write(LNT_PROF_DLL_K2(5), 0);
+  expect_read(LNT_LOOP_F_SC, LNT_LOOP_F_SC_RESET, "LOOP_F_SC");
+  expect_read(LNT_LOOP_F_TICK, LNT_LOOP_F_TICK_RESET, "LOOP_F_TICK");
+  expect_refused(false, LNT_LOOP_BASE + 0x028u, 0, "read of unmapped profile offset 0x28");
+  expect_refused(true, LNT_LOOP_BASE + 0x200u, 0, "write of unmapped 0x06200");
+
+  expect_read(LNT_SEQ_PLL_LOCK_THR, LNT_SEQ_PLL_LOCK_THR_RESET, "SEQ_PLL_LOCK_THR");
+  expect_read(LNT_SEQ_CODE_LOCK_THR, 0x1A00u, "SEQ_CODE_LOCK_THR");
+  expect_read(LNT_SEQ_SC_LOCK_THR, 0x4CCDu, "SEQ_SC_LOCK_THR");
+  expect_read(LNT_SEQ_DWELL_PULLIN, 120, "SEQ_DWELL_PULLIN");
+  expect_read(LNT_SEQ_DWELL_PLL, 50, "SEQ_DWELL_PLL");
+  expect_read(LNT_SEQ_DWELL_SC, 50, "SEQ_DWELL_SC");
+  expect_read(LNT_SEQ_AMBIG_EPOCHS, 50, "SEQ_AMBIG_EPOCHS");
+  expect_read(LNT_SEQ_FALLBACK_DWELL, 1000, "SEQ_FALLBACK_DWELL");
+  expect_read(LNT_SEQ_RETRY_LIMIT, 0x303u, "SEQ_RETRY_LIMIT");
+  expect_read(LNT_SEQ_LOSS_COUNT, 20, "SEQ_LOSS_COUNT");
+  expect_refused(true, LNT_SEQ_DWELL_PULLIN, 0, "SEQ_DWELL_PULLIN of 0");
+  expect_refused(true, LNT_SEQ_LOSS_COUNT, 0, "SEQ_LOSS_COUNT of 0");
+  expect_refused(true, LNT_SEQ_RETRY_LIMIT, 0x003u, "SEQ_RETRY_LIMIT with ACQ 0");
+  expect_refused(true, LNT_SEQ_CH_STATE(3), 0, "write of SEQ_CH_STATE");
+  expect_refused(true, LNT_SEQ_EVENT_SUMMARY, 0, "write of SEQ_EVENT_SUMMARY");
+  expect_refused(true, LNT_SEQ_CH_CMD(3), 0, "SEQ_CH_CMD 0");
+  expect_refused(true, LNT_SEQ_CH_CMD(3), 5, "SEQ_CH_CMD 5");
+  expect_read(LNT_SEQ_CH_CMD(3), 0, "read of SEQ_CH_CMD");
+  for (unsigned c = 0; c < kChannels; c += 7) {
+    expect_read(LNT_SEQ_CH_STATE(c), 0, "SEQ_CH_STATE");
+    expect_read(LNT_SEQ_CH_EVENT(c), 0, "SEQ_CH_EVENT");
+    expect_read(LNT_SEQ_CH_EVENT_EN(c), 0, "SEQ_CH_EVENT_EN");
+  }
+  expect_read(LNT_SEQ_EVENT_SUMMARY, 0, "SEQ_EVENT_SUMMARY");
+}
+
+// Random and corner records of a channel in manual operation, whose records are not committed
+void Bench::test_discriminators() {
+  note("discriminators");
+  const unsigned c = 20;
+  const uint64_t mismatches_before = disc_mismatches;
+  configure(c, lnt::kModeB1cPilot, 1, profile_word(2, 3, 3));
+  command(c, lnt::kCmdManual);
+  lnt::SignalTruth quiet;
+  start_channel(c, handoff(lnt::kModeB1cPilot, 0.0, 0.0, 0, 0), quiet);
+  const int32_t kMax = 2147483647;
+  const int32_t kMin = int32_t(0x80000000u);
+  for (unsigned n = 0; n < 400; ++n) {
+    if (n % 50 == 0) {
+      const unsigned shift = 1 + unsigned(rng.below(10));
+      const int32_t scale = int32_t(int16_t(uint16_t(rng.next())));
+      set_disc_settings(scale, shift);
+    }
+    IntgRecord r;
+    r.channel = c;
+    r.gen = channels[c].gen;
+    r.epoch = unsigned(rng.below(lnt::kEpochsPerFrame));
+    r.epochs = 1 + unsigned(rng.below(20));
+    r.mode = 1 + unsigned(rng.below(5));
+    r.first = n == 0 || rng.below(8) == 0;
+    r.wipe.nh_valid = rng.below(2);
+    r.wipe.nh_offset = unsigned(rng.below(20));
+    r.wipe.sec_valid = rng.below(2);
+    r.wipe.sec_offset = unsigned(rng.below(1800));
+    r.force.b1c_freq = uint32_t(rng.next());
+    r.force.b1i_freq = uint32_t(rng.next());
+    r.force.code_freq = uint32_t(rng.next());
+    r.force.slew_rate = int32_t(rng.next());
+    r.force.slew_count = uint32_t(rng.below(65536));
+    r.force.step_b1c = rng.below(2);
+    r.force.step_b1i = rng.below(2);
+    r.force.next_b1c_freq = uint32_t(rng.next());
+    r.force.next_b1i_freq = uint32_t(rng.next());
+    r.force.next_epochs = 1 + unsigned(rng.below(20));
+    // Magnitudes spread over the whole range, and corners
+    const int scale_bits = 8 + int(rng.below(24));
+    for (unsigned k = 0; k < lnt::kCorrelators; ++k) {
+      r.re[k] = int32_t(int64_t(rng.next()) >> (64 - scale_bits));
+      r.im[k] = int32_t(int64_t(rng.next()) >> (64 - scale_bits));
+    }
+    r.fll_cross = int64_t(rng.next()) >> rng.below(40);
+    r.fll_dot = int64_t(rng.next()) >> rng.below(40);
+    switch (n % 16) {
+      case 1: r.re.fill(0); r.im.fill(0); r.fll_cross = 0; r.fll_dot = 0; break;
+      case 2: r.re[lnt::kB1iP] = 0; r.re[lnt::kPilotP] = 0; r.im[lnt::kBoc6P] = 0; break;
+      case 3: r.re.fill(kMax); r.im.fill(kMin); break;
+      case 4: r.re.fill(kMin); r.im.fill(kMax); break;
+      case 5: r.fll_cross = INT64_MIN; r.fll_dot = INT64_MIN; break;
+      case 6: r.fll_cross = INT64_MAX; r.fll_dot = 0; break;
+      case 7: r.fll_cross = 0; r.fll_dot = INT64_MIN; break;
+      case 8: r.re[lnt::kB1iE] = 0; r.im[lnt::kB1iE] = 0; r.re[lnt::kB1iL] = 0; r.im[lnt::kB1iL] = 0;
+              r.re[lnt::kPilotE] = 0; r.im[lnt::kPilotE] = 0; r.re[lnt::kPilotL] = 0; r.im[lnt::kPilotL] = 0; break;
+      case 9: r.re[lnt::kNoise] = 0; r.im[lnt::kNoise] = 0; break;
+      case 10: r.re[lnt::kB1iP] = 0; r.im[lnt::kB1iP] = -5; r.re[lnt::kPilotP] = 0; r.im[lnt::kPilotP] = 7;
+               r.re[lnt::kBoc6P] = 0; r.im[lnt::kBoc6P] = 0; break;
+      case 11: r.re[lnt::kB1iE] = kMax; r.im[lnt::kB1iE] = kMax; r.re[lnt::kB1iL] = 1; r.im[lnt::kB1iL] = 0;
+               r.re[lnt::kPilotE] = 0; r.im[lnt::kPilotE] = 1; r.re[lnt::kPilotL] = kMin; r.im[lnt::kPilotL] = kMin; break;
+      default: break;
+    }
+    offer(r);
+    drain_all();
+  }
+  check(disc_mismatches == mismatches_before, "%llu discriminator record(s) outside the tolerances",
+        static_cast<unsigned long long>(disc_mismatches - mismatches_before));
+  set_disc_settings(0, 4);
+  command(c, lnt::kCmdStop);
+  command(c, lnt::kCmdAuto);
+}
+
+// All 24 channels close an integration in the same sample
+void Bench::test_throughput() {
+  note("throughput");
+  for (unsigned c = 0; c < kChannels; ++c) {
+    configure(c, lnt::kModeB1cPilot, 1, profile_word(6, 7, 7));
+    lnt::SignalTruth t;
+    t.cn0_dbhz = 45.0;
+    t.doppler_hz = 4000.0 * rng.uniform() - 2000.0;
+    t.code_offset_ticks = 0.2 * rng.uniform() - 0.1;
+    t.seed = rng.next();
+    start_channel(c, handoff(lnt::kModeB1cPilot, t.doppler_hz, 30.0, 1000 + 10 * c, uint32_t(rng.next())), t);
+  }
+  uint64_t worst = 0;
+  for (unsigned round = 0; round < 4; ++round) {
+    for (unsigned c = 0; c < kChannels; ++c) offer_integration(c);
+    const uint64_t begin = now;
+    drain_all(4 * kThroughputLimit);
+    uint64_t last = 0;
+    for (unsigned c = 0; c < kChannels; ++c) last = std::max(last, channels[c].last_commit_cycle);
+    const uint64_t span = last > begin ? last - begin : 0;
+    worst = std::max(worst, span);
+    check(span <= kThroughputLimit, "24 records took %llu cycles to their last commit, limit %llu",
+          static_cast<unsigned long long>(span), static_cast<unsigned long long>(kThroughputLimit));
+  }
+  unsigned late = 0;
+  for (unsigned c = 0; c < kChannels; ++c) late += channels[c].nco.late_updates();
+  check(late == 0, "%u late updates in the model NCO", late);
+  note("throughput: 24 records through the loop in at most %llu cycles",
+       static_cast<unsigned long long>(worst));
+  for (unsigned c = 0; c < kChannels; ++c) command(c, lnt::kCmdStop);
+}
+
+void Bench::test_modes() {
+  struct Case {
+    unsigned mode;
+    unsigned epochs;
+    int epoch_offset;
+    unsigned records;
+  };
+  const Case cases[] = {{lnt::kModeB1iLegacy, 20, 7, 420},
+                        {lnt::kModeB1iBpskLike, 4, 10, 380},
+                        {lnt::kModeB1cPilot, 5, 0, 260},
+                        {lnt::kModeB1cDataPilot, 1, 20, 280},
+                        {lnt::kModeJoint, 2, 30, 380}};
+  for (const Case &k : cases) {
+    const unsigned c = 3 + k.mode;
+    note("mode %u closed loop on channel %u, N = %u", k.mode, c, k.epochs);
+    const bool b1i = lnt::mode_has_b1i_data(k.mode);
+    configure(c, k.mode, k.epochs, b1i ? profile_word(4, 5, 5) : profile_word(2, 3, 3));
+    lnt::SignalTruth t;
+    t.cn0_dbhz = 50.0;
+    t.doppler_hz = 1500.0;
+    t.code_offset_ticks = 0.15;
+    t.epoch_offset = k.epoch_offset;
+    t.carrier_phase_cycles = rng.uniform();
+    t.b1i_phase_cycles = rng.uniform();
+    t.seed = rng.next();
+    const unsigned epoch = 2000 + 10 * unsigned(rng.below(100));
+    lnt::NcoStart staged = handoff(k.mode, t.doppler_hz, 15.0, epoch, 0);
+    // Both carriers start in phase with the signal, so the PLL keeps its phase when
+    // modes 2 and 5 move it from the B1I prompt to the pilot at PLL_LOCK
+    staged.b1c_phase = uint32_t(int64_t(std::floor((t.carrier_phase_cycles + 0.25 - 1.0 / 64.0) * lnt::kAngleScale)));
+    staged.b1i_phase = uint32_t(int64_t(std::floor((t.b1i_phase_cycles - 1.0 / 64.0) * lnt::kAngleScale)));
+    start_channel(c, staged, t);
+    Channel &ch = channels[c];
+    const size_t writes_before = phase_writes.size();
+    bool sec_written = false;
+    bool nh_seen = false;
+    unsigned n_max = 1;
+    for (unsigned r = 0; r < k.records && ch.run == 2; ++r) {
+      step_channel(c);
+      n_max = std::max(n_max, ch.last_request.epochs);
+
+      // Pilot polarity: the host writes the secondary phase once the PLL is locked, with the
+      // carrier put on the negative half-cycle in mode 3 and left where it is in mode 4
+      if (lnt::mode_has_b1c(k.mode) && k.mode != lnt::kModeB1iBpskLike && !sec_written &&
+          seq_ref.declared(c)) {
+        const double polarity = ch.generator->carrier_error_cycles(ch.nco);
+        const bool negative = std::fabs(polarity) > 0.25;
+        if ((k.mode == lnt::kModeB1cPilot) != negative) ch.generator->add_carrier_cycles(0.5);
+        ch.allow_step = k.mode == lnt::kModeB1cPilot;
+        const unsigned sec_offset = unsigned(k.epoch_offset / 10) % lnt::kSecondaryChips;
+        ch.phases.sec_valid = true;
+        ch.phases.sec_offset = sec_offset;
+        channels_changed = true;
+        sec_written = true;
+        note("mode %u: secondary phase %u written at epoch %u, carrier on the %s half-cycle", k.mode,
+             sec_offset, ch.epochs, k.mode == lnt::kModeB1cPilot ? "negative" : "positive");
+      }
+    }
+    for (size_t i = writes_before; i < phase_writes.size(); ++i) {
+      const PhaseWrite &w = phase_writes[i];
+      if (w.channel != c || !w.nh || !w.valid) continue;
+      nh_seen = true;
+      const unsigned truth = unsigned(((k.epoch_offset % 20) + 20) % 20);
+      check(w.offset == truth, "mode %u: bit sync wrote NH offset %u, the signal has %u", k.mode, w.offset,
+            truth);
+    }
+    check(seq_ref.declared(c), "mode %u: PLL lock never declared at 50 dB-Hz", k.mode);
+    if (b1i) {
+      check(nh_seen, "mode %u: no DUMP_NH_PHASE write from bit sync", k.mode);
+      const uint32_t events = read(LNT_SEQ_CH_EVENT(c));
+      check(!nh_seen || (events & lnt::kEventBitSync), "mode %u: BIT_SYNC event not set (0x%02x)", k.mode,
+            events);
+    }
+    if (k.mode == lnt::kModeB1cPilot || k.mode == lnt::kModeB1cDataPilot) {
+      const uint32_t state = read(LNT_SEQ_CH_STATE(c));
+      const uint32_t events = read(LNT_SEQ_CH_EVENT(c));
+      check(state & lnt::kStatePilotConfirmed, "mode %u: pilot polarity not confirmed (state 0x%05x)",
+            k.mode, state);
+      check(events & lnt::kEventPilot, "mode %u: PILOT event not set (0x%02x)", k.mode, events);
+      const unsigned steps_expected = k.mode == lnt::kModeB1cPilot ? 1 : 0;
+      check(ch.step_requests == steps_expected && ch.step_commits == steps_expected,
+            "mode %u: %u step request(s) and %u STEP commit(s), expected %u", k.mode, ch.step_requests,
+            ch.step_commits, steps_expected);
+      check(ch.last_disc.four_quadrant, "mode %u: PLL still two-quadrant after the confirmation", k.mode);
+      const double polarity = ch.generator->carrier_error_cycles(ch.nco);
+      check(std::fabs(polarity) < 0.2, "mode %u: carrier %.3f cycle off after the pilot check", k.mode,
+            polarity);
+    }
+    if (k.epochs > 1) {
+      // Before the pilot is confirmed, B1C modes keep to divisors of 10
+      unsigned n_expected = k.epochs;
+      if (lnt::mode_has_b1c(k.mode) && !(ch.last_disc.four_quadrant)) {
+        while (10 % n_expected != 0) --n_expected;
+      }
+      check(n_max == n_expected, "mode %u: longest integration %u epochs, expected %u (CH_MODE.EPOCHS %u)",
+            k.mode, n_max, n_expected, k.epochs);
+    }
+    ch.allow_step = false;
+    command(c, lnt::kCmdStop);
+  }
+}
+
+void Bench::test_sequencer() {
+  note("sequencer commands, losses and events");
+  const unsigned c = 2;
+  configure(c, lnt::kModeB1cPilot, 1, profile_word(2, 3, 3));
+  write(LNT_SEQ_CH_EVENT_EN(c), 0xFFu);
+  lnt::SignalTruth t;
+  t.cn0_dbhz = 50.0;
+  t.doppler_hz = -800.0;
+  t.code_offset_ticks = 0.1;
+  t.seed = rng.next();
+  start_channel(c, handoff(lnt::kModeB1cPilot, t.doppler_hz, 10.0, 3000, uint32_t(rng.next())), t);
+  Channel &ch = channels[c];
+  const uint64_t events_before = chan_events;
+  for (unsigned r = 0; r < 200 && ch.run == 2 && !seq_ref.declared(c); ++r) step_channel(c);
+  check(seq_ref.declared(c), "no PLL lock at 50 dB-Hz for the sequencer test");
+  check(chan_events > events_before, "no chan_event pulse for enabled STATE events");
+  uint32_t state = read(LNT_SEQ_CH_STATE(c));
+  check((state & 0xFu) == lnt::kStatePllLock, "SEQ_CH_STATE 0x%05x, expected PLL_LOCK", state);
+  check((state & lnt::kStatePllLocked) && (state & lnt::kStateCodeLocked),
+        "SEQ_CH_STATE 0x%05x without PLL_LOCKED and CODE_LOCKED", state);
+  uint32_t events = read(LNT_SEQ_CH_EVENT(c));
+  check(events & lnt::kEventState, "STATE event not set (0x%02x)", events);
+  uint32_t summary = read(LNT_SEQ_EVENT_SUMMARY);
+  check(summary == (1u << c), "SEQ_EVENT_SUMMARY 0x%06x, expected 0x%06x", summary, 1u << c);
+  write(LNT_SEQ_CH_EVENT(c), 0xFFu);
+  expect_read(LNT_SEQ_CH_EVENT(c), 0, "SEQ_CH_EVENT after clearing");
+  expect_read(LNT_SEQ_EVENT_SUMMARY, 0, "SEQ_EVENT_SUMMARY after clearing");
+
+  // Manual operation: no commits and no state changes, then resume
+  command(c, lnt::kCmdManual);
+  state = read(LNT_SEQ_CH_STATE(c));
+  check(state & lnt::kStateManual, "MANUAL not shown in SEQ_CH_STATE 0x%05x", state);
+  const uint64_t commits_before = commits_checked;
+  for (unsigned r = 0; r < 30 && ch.run == 2; ++r) step_channel(c);
+  check(commits_checked == commits_before, "%llu commit(s) in manual operation",
+        static_cast<unsigned long long>(commits_checked - commits_before));
+  command(c, lnt::kCmdAuto);
+  state = read(LNT_SEQ_CH_STATE(c));
+  check(!(state & lnt::kStateManual), "MANUAL still shown after AUTO (0x%05x)", state);
+  for (unsigned r = 0; r < 10 && ch.run == 2; ++r) step_channel(c);
+  check(commits_checked > commits_before, "no commits after AUTO");
+
+  // Stale generation: a record of the run before a restart reaches the loop
+  offer_integration(c);
+  const IntgRecord old = offers.back().intg;
+  offers.pop_back();
+  --ch.outstanding;
+  start_channel(c, handoff(lnt::kModeB1cPilot, t.doppler_hz, 10.0, 3100, uint32_t(rng.next())), t);
+  const uint64_t stale_before = stale_drops_seen;
+  offer(old);
+  drain_all();
+  check(stale_drops_seen == stale_before + 1, "stale record counted %llu time(s) on stale_drop_loop",
+        static_cast<unsigned long long>(stale_drops_seen - stale_before));
+  for (unsigned r = 0; r < 200 && ch.run == 2 && !seq_ref.declared(c); ++r) step_channel(c);
+
+  // Loss of the signal: CODE_LOSS, REACQ and the stop pulse
+  ch.generator = std::make_unique<CorrelatorGenerator>([&] {
+    lnt::SignalTruth weak = ch.generator->truth();
+    weak.cn0_dbhz = 5.0;
+    return weak;
+  }());
+  ch.generator->start(ch.nco, ch.config.spacing_b1i, ch.config.spacing_b1c);
+  write(LNT_SEQ_CH_EVENT(c), 0xFFu);
+  for (unsigned r = 0; r < 100 && ch.run == 2; ++r) step_channel(c);
+  tick(kStopWindow);
+  check(ch.run == 0, "channel still running after the signal was lost");
+  state = read(LNT_SEQ_CH_STATE(c));
+  check((state & 0xFu) == lnt::kStateReacq && (state & lnt::kStateReqPending),
+        "SEQ_CH_STATE 0x%05x after the loss, expected REACQ with REQ_PENDING", state);
+  events = read(LNT_SEQ_CH_EVENT(c));
+  check((events & (lnt::kEventCodeLoss | lnt::kEventCarrierLoss)) != 0 && (events & lnt::kEventState),
+        "SEQ_CH_EVENT 0x%02x after the loss", events);
+  command(c, lnt::kCmdStop);
+  state = read(LNT_SEQ_CH_STATE(c));
+  check((state & 0xFu) == lnt::kStateIdle, "SEQ_CH_STATE 0x%05x after STOP, expected IDLE", state);
+
+  // ACQUIRE is refused in mode 0 and otherwise leaves a pending request
+  configure(21, lnt::kModeOff, 1, 0);
+  tick(4);
+  command(21, lnt::kCmdAcquire, false);
+  configure(21, lnt::kModeB1cPilot, 1, 0);
+  tick(4);
+  command(21, lnt::kCmdAcquire, true);
+  state = read(LNT_SEQ_CH_STATE(21));
+  check((state & 0xFu) == lnt::kStateReacq && (state & lnt::kStateReqPending),
+        "SEQ_CH_STATE 0x%05x after ACQUIRE, expected REACQ with REQ_PENDING", state);
+  command(21, lnt::kCmdStop);
+  write(LNT_SEQ_CH_EVENT_EN(c), 0);
+}
+
+void Bench::test_pull_in() {
+  pull_in_trials(target_only ? kPullInTargetCn0 : kPullInLoopCn0);
+}
+
+void Bench::pull_in_trials(double cn0) {
+  unsigned trials = kPullInTrials;
+  if (const char *text = std::getenv("LOOP_TRIALS")) trials = unsigned(std::atoi(text));
+  note("pull-in: %u trials in mode 3 at %.0f dB-Hz from +-500 Hz and +-0.5 tick", trials, cn0);
+  const unsigned c = 0;
+  configure(c, lnt::kModeB1cPilot, 1, profile_word(0, 1, 1));
+  unsigned locked = 0;
+  unsigned model_locked = 0;
+  std::string misses;
+  for (unsigned trial = 0; trial < trials; ++trial) {
+    lnt::SignalTruth t;
+    t.cn0_dbhz = cn0;
+    t.doppler_hz = 6000.0 * rng.uniform() - 3000.0;
+    t.carrier_phase_cycles = rng.uniform();
+    t.code_offset_ticks = (trial & 2) ? 0.5 : -0.5;
+    t.seed = rng.next();
+    const double error = (trial & 1) ? 500.0 : -500.0;
+    const lnt::NcoStart staged =
+        handoff(lnt::kModeB1cPilot, t.doppler_hz, error, 10 * unsigned(rng.below(1700)), uint32_t(rng.next()));
+    start_channel(c, staged, t);
+    Channel &ch = channels[c];
+    while (ch.run == 2 && ch.epochs < kLockEpochLimit && ch.lock_epoch < 0) step_channel(c);
+
+    // The floating-point model on the same noise
+    lnt::ChannelSetup setup;
+    setup.channel = c;
+    setup.config = ch.config;
+    setup.start = staged;
+    setup.truth = t;
+    setup.bandwidths = bandwidths;
+    setup.profiles = profiles;
+    setup.float_loop = true;
+    lnt::ReferenceChannel model(setup);
+    while (model.epochs() < kLockEpochLimit && model.lock_epoch() < 0 && model.step()) {
+    }
+
+    const bool hit = ch.lock_epoch >= 0 && unsigned(ch.lock_epoch) <= kLockEpochLimit;
+    if (hit) {
+      ++locked;
+    } else {
+      misses += " " + std::to_string(trial);
+    }
+    if (model.lock_epoch() >= 0) ++model_locked;
+    char design[32];
+    char reference[32];
+    if (hit) {
+      std::snprintf(design, sizeof design, "epoch %d", ch.lock_epoch);
+    } else {
+      std::snprintf(design, sizeof design, "MISS (%s)", lnt::state_name(seq_ref.state(c)));
+    }
+    if (model.lock_epoch() >= 0) {
+      std::snprintf(reference, sizeof reference, "epoch %d", model.lock_epoch());
+    } else {
+      std::snprintf(reference, sizeof reference, "MISS");
+    }
+    note("pull-in trial %2u: %+5.0f Hz %+4.1f tick, PLL lock %s, floating-point model %s", trial, error,
+         t.code_offset_ticks, design, reference);
+    command(c, lnt::kCmdStop);
+  }
+  const double rate = trials ? double(locked) / trials : 0.0;
+  note("pull-in at %.0f dB-Hz: %u of %u trials locked within %u epochs (%.0f%%), floating-point model %u; "
+       "misses:%s",
+       cn0, locked, trials, kLockEpochLimit, 100.0 * rate, model_locked, misses.empty() ? " none" : misses.c_str());
+  check(trials == 0 || rate >= kLockRateRequired, "pull-in lock rate %.0f%% at %.0f dB-Hz is below %.0f%%",
+        100.0 * rate, cn0, 100.0 * kLockRateRequired);
+}
+
+void Bench::scenario() {
+  reset();
+  seq_ref.reset();
+  disc_ref.reset();
+  design_profiles();
+  if (target_only) {
+    program_profiles();
+    test_pull_in();
+    return;
+  }
+  test_registers();
+  program_profiles();
+  test_discriminators();
+  test_throughput();
+  test_modes();
+  test_sequencer();
+  test_pull_in();
+  tick(16);
+  check(stale_drops_seen == loop_ref.stale_drops(), "stale_drop_loop counted %llu, the reference %u",
+        static_cast<unsigned long long>(stale_drops_seen), loop_ref.stale_drops());
+}
+
+const char *Bench::test_name() const { return target_only ? "pullin_unit" : "loop_unit"; }
+
+unsigned Bench::finish_report() {
+  if (errors == 0) {
+    std::printf("PASS: test %s, %llu checks, %llu discriminator records, %llu loop requests, "
+                "%llu commits\n",
+                test_name(), static_cast<unsigned long long>(checks), static_cast<unsigned long long>(disc_records),
+                static_cast<unsigned long long>(requests_checked),
+                static_cast<unsigned long long>(commits_checked));
+    return 0;
+  }
+  std::printf("FAIL: test %s, %llu error(s) in %llu checks\n", test_name(), static_cast<unsigned long long>(errors),
+              static_cast<unsigned long long>(checks));
+  return 1;
+}
+
+}  // namespace
+
+extern "C" {
+
+int lt_start(unsigned long long seed, svBit verbose, svBit target_only) {
+  bench = new Bench(seed);
+  bench->verbose = verbose != 0;
+  bench->target_only = target_only != 0;
+  std::printf("[%s] seed %llu\n", bench->test_name(), seed);
+  bench->task.start([] { bench->scenario(); });
+  return int(kWatchdog);
+}
+
+int lt_cycle(svBit rst_n, svBit intg_ready, svBit loop_ack, unsigned stop, unsigned single_epoch,
+             unsigned pilot_confirmed, unsigned stale_drop_loop, svBit chan_event, svBit req_ready,
+             svBit rsp_valid, svBit rsp_error, unsigned rsp_rdata, svBit *next_rst_n,
+             svBit *next_intg_valid, svBit *next_shadow_ready, svBit *next_start_valid,
+             unsigned *next_start_channel, unsigned *next_start_gen, unsigned *next_start_mode,
+             unsigned *next_start_tick, unsigned *next_start_b1c, unsigned *next_start_b1i,
+             svBit *next_req_valid, svBit *next_req_write,
+             unsigned *next_req_addr, unsigned *next_req_wdata, unsigned *next_req_wstrb,
+             svBit *channels_changed) {
+  Outputs &o = bench->out;
+  o.rst_n = rst_n != 0;
+  o.intg_ready = intg_ready != 0;
+  o.loop_ack = loop_ack != 0;
+  o.stop = stop;
+  o.single_epoch = single_epoch;
+  o.pilot_confirmed = pilot_confirmed;
+  o.stale_drop_loop = stale_drop_loop;
+  o.chan_event = chan_event != 0;
+  o.req_ready = req_ready != 0;
+  o.rsp_valid = rsp_valid != 0;
+  o.rsp_error = rsp_error != 0;
+  o.rsp_rdata = rsp_rdata;
+
+  const int finished = bench->cycle();
+
+  const Inputs &i = bench->in;
+  *next_rst_n = i.rst_n;
+  *next_intg_valid = i.intg_valid;
+  *next_shadow_ready = i.shadow_ready;
+  *next_start_valid = i.start_valid;
+  *next_start_channel = i.start_channel;
+  *next_start_gen = i.start_gen;
+  *next_start_mode = i.start_mode;
+  *next_start_tick = i.start_tick;
+  *next_start_b1c = i.start_b1c;
+  *next_start_b1i = i.start_b1i;
+  *next_req_valid = i.req_valid;
+  *next_req_write = i.req_write;
+  *next_req_addr = i.req_addr;
+  *next_req_wdata = i.req_wdata;
+  *next_req_wstrb = i.req_wstrb;
+  *channels_changed = bench->channels_changed;
+  bench->channels_changed = false;
+  return finished;
+}
+
+long long lt_intg_field(unsigned field) { return bench->intg_field(field); }
+
+void lt_channel(unsigned channel, unsigned *run, svBit *start_late, unsigned *gen, unsigned *phases,
+                unsigned *mode, unsigned *epochs, unsigned *spacing, unsigned *profiles) {
+  const Channel &ch = bench->channels[channel % kChannels];
+  *run = ch.run;
+  *start_late = ch.start_late;
+  *gen = ch.gen;
+  *phases = unsigned(Bench::pack_wipe(ch.phases));
+  *mode = ch.config.mode;
+  *epochs = ch.config.epochs;
+  *spacing = ch.config.spacing_b1i | (ch.config.spacing_b1c << 8);
+  *profiles = ch.config.profile;
+}
+
+unsigned lt_globals(unsigned *nh_code) {
+  *nh_code = bench->nh_code;
+  return bench->ctrl;
+}
+
+void lt_record_field(unsigned field, long long value) {
+  if (field < kFieldCount) bench->record[field] = value;
+}
+
+void lt_disc_done() { bench->on_disc(); }
+
+void lt_loop_req_done() { bench->on_loop_request(); }
+
+void lt_shadow(unsigned channel, unsigned gen, unsigned field, unsigned data) {
+  bench->on_shadow(channel, gen, field, data);
+}
+
+void lt_phase_write(unsigned channel, svBit nh, svBit phase_valid, unsigned offset) {
+  Bench &b = *bench;
+  b.phase_writes.push_back(PhaseWrite{b.now, channel, nh != 0, phase_valid != 0, offset});
+  if (channel >= kChannels) {
+    b.fail("phase write of channel %u", channel);
+    return;
+  }
+  Channel &ch = b.channels[channel];
+  if (nh) {
+    b.check(offset < 20, "DUMP_NH_PHASE write of channel %u with offset %u", channel, offset);
+    ch.phases.nh_valid = phase_valid != 0;
+    ch.phases.nh_offset = offset & 0x1Fu;
+  } else {
+    b.check(offset < 1800, "DUMP_SEC_PHASE write of channel %u with offset %u", channel, offset);
+    ch.phases.sec_valid = phase_valid != 0;
+    ch.phases.sec_offset = offset & 0x7FFu;
+  }
+  b.channels_changed = true;
+  if (b.verbose) {
+    b.note("channel %u writes %s phase valid %d offset %u", channel, nh ? "NH" : "secondary", phase_valid,
+           offset);
+  }
+}
+
+unsigned lt_errors() { return unsigned(bench->errors); }
+
+unsigned lt_finish() { return bench->finish_report(); }
+
+}  // extern "C"
