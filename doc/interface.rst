@@ -889,7 +889,7 @@ Discriminator registers
      - RW
      - 0x00000004
      - ``[3:0]`` SHIFT, the smoothing shift SH of C/N0 and the lock metrics,
-       1 to 10.
+       1 to 10. Other values are refused.
 
 Loop filter registers
 ---------------------
@@ -1344,7 +1344,8 @@ Ring r (0 for measurements, 1 for symbols and dump records) has a block at
        burst in beats minus one.
 
 Writes to DMA_BASE_LO, DMA_BASE_HI and DMA_SIZE are refused while the ring is
-enabled, and so are a base with bits 2:0 set and a size below 16.
+enabled, and so are a base with bits 2:0 set and a size below 16. A DMA_RPTR
+value not less than SIZE is refused.
 
 NCO registers
 -------------
@@ -1974,7 +1975,8 @@ order:
    partial sums. The generation (``NCO_STATUS.GEN``, 8 bits) increments, pending
    shadow fields are cleared and RUN reads 1 (starting).
 2. The start waits until no partial sum, integration or loop update of the
-   channel is still in flight in the integrate-and-dump unit or the loop.
+   channel is still in flight in the integrate-and-dump unit or the loop,
+   including dump records that the DMA has not yet taken.
 3. The channel's integration, symbol, FLL, discriminator and loop state is
    initialized, the code memory fills the three prefetch buffers for the
    staged tick, and the staged context is written into the stopped channel's
@@ -2124,7 +2126,9 @@ the loops use them as constant multiplies instead of divides:
 
 W is a signed 32-bit word and the constant an unsigned 32-bit fraction, so the
 product is exact and the result is rounded to the nearest word, ties up. All
-words are then formed modulo 2^32. For a Doppler f_D on B1C, the B1I carrier sits
+words are then formed modulo 2^32. W_C and W_I in the table are the words
+committed by the same update (``word`` in `Loop filters`_). The argument
+W_I + F_SC of q763 is formed modulo 2^32 and taken as signed. For a Doppler f_D on B1C, the B1I carrier sits
 at ``f_D * 109/110 - f_sc`` because the subcarrier carries code Doppler, and
 the code rate is ``2 f0 + f_D/770``. Mode 4 differs from mode 3 only in giving
 B1C data symbols.
@@ -2251,9 +2255,11 @@ after a start loads them directly. Then
    C/N0 = 10 log10((Pbar - Nbar) / Nbar) + 30 - 10 log10(N_cur) + CN0_SCALE / 256   [dB-Hz]
 
 reported in unsigned 1/256 dB-Hz, 0 when Pbar is not above Nbar and saturated
-at 0xFFFF. The reported value may differ from the formula by at most 0.05 dB.
-The PLL lock metric is ``Ibar / Pbar`` and the subcarrier lock metric
-``Jbar / Kbar``, both in signed 1/32768 units and 0 when the denominator is 0.
+at 0xFFFF (as when Nbar is 0 and Pbar is above it). The reported value may
+differ from the formula by at most 0.05 dB. The PLL lock metric is
+``Ibar / Pbar`` and the subcarrier lock metric ``Jbar / Kbar``, both in signed
+1/32768 units, rounded to the nearest unit (ties up), saturated at 32767, and 0
+when the denominator is 0.
 PLL_LOCKED, SC_LOCKED and CODE_LOCKED compare the two metrics and C/N0 with
 their thresholds (at or above is locked).
 
@@ -2302,8 +2308,12 @@ SC_ENABLE, AMBIGUITY and COHERENT:
 
 When the branch is open, sc is 0 and z is cleared. The words of the mode table
 are then formed from word, dll and sc, and committed together (CODE_FREQ,
-with B1C_FREQ in modes 2 to 5 and B1I_FREQ in modes 1, 2 and 5). In manual operation
-the loop commits nothing.
+with B1C_FREQ in modes 2 to 5 and B1I_FREQ in modes 1, 2 and 5). When the
+sequencer clears an update's commit (manual operation, an update of an old
+generation, the update that makes the channel leave tracking, or an
+integration that ran in IDLE, HANDOFF or REACQ), the loop
+commits nothing, and its filter states, the pull-in sum and the pull-in count
+stay as they were.
 
 Firmware computes the coefficients from the loop bandwidths B (Hz) with
 T0 = 1 ms, using the standard designs:
@@ -2334,15 +2344,21 @@ into register units, and the 2000 turns an angle per half-epoch into Hz. g is
 the code error in ticks per unit of D in the linear region, ``(32 - S_I)/32``
 for B1I E-L and ``(32 - 3 S_C)/48`` for pilot E-L. The specified ranges are
 1 to 40 Hz for the PLL, 1 to 20 Hz for the FLL and 0.05 to 5 Hz for the DLL.
-A profile for pull-in typically has PLL coefficients of zero, and a profile
-for lock FLL coefficients of zero.
+A profile for pull-in closes a wide second-order PLL (PLL_K3 = 0) next to a
+first-order FLL (FLL_K2 = 0), with PLL_K1 above FLL_K1, so that the carrier is
+phase-locked when PULL_IN ends. PLL_LOCKED must then hold from within
+SEQ_LOSS_COUNT epochs of entering PLL_LOCK, while the smoothed lock metric
+still carries the pull-in history. A profile for lock typically has FLL
+coefficients of zero. For example, the loop testbench uses a pull-in profile of
+a 40 Hz PLL, a 15 Hz FLL and a 5 Hz DLL, and a lock profile of a 30 Hz
+third-order PLL and a 2 Hz DLL.
 
 Pull-in code correction
 -----------------------
 
 A second-order DLL at 5 Hz alone would need about 430 ms to bring half a tick
 below T_s/2, so PULL_IN always makes one code correction. The loop sums D over
-the first 2^G integrations of PULL_IN, where G is ``PROF_PULLIN_AVG.LOG2`` of
+the first 2^G integrations of PULL_IN whose updates the loop commits, where G is ``PROF_PULLIN_AVG.LOG2`` of
 the channel's PULLIN profile (all of one epoch), and with the update of the
 last one it computes
 
@@ -2411,7 +2427,7 @@ epochs, restarting from zero whenever it is false.
        with CODE_LOSS.
    * - PLL_LOCK
      - PLL with the LOCK profile. PLL lock is declared once PLL_LOCKED has
-       held for SEQ_DWELL_PLL epochs.
+       held for SEQ_DWELL_PLL epochs in this state.
      - Mode 5: SC_ENABLE when PLL lock is declared. Other modes stay here.
        REACQ with CARRIER_LOSS if lock is not declared within
        SEQ_DWELL_PLL + SEQ_LOSS_COUNT epochs.
@@ -2496,11 +2512,20 @@ minus 10. The sequencer then writes o* with VALID to ``DUMP_NH_PHASE`` and sets
 the BIT_SYNC event. Otherwise all scores restart. The B1C data symbol edge
 needs no search, because it is the B1C primary code edge.
 
+The epoch E of an integration is one less than its epoch tag. A pair is two
+one-epoch integrations of one generation with consecutive tags. A pair is
+counted when the later integration has PLL_LOCKED set, the channel is in a
+tracking state in automatic operation, and the NH phase is neither in force nor
+written (``DUMP_NH_PHASE.VALID`` is 0). Pairs that are not counted leave the
+scores unchanged. The scores restart at a start and while the NH phase is
+valid.
+
 Pilot polarity
 --------------
 
 The pilot secondary-code phase comes from the host through ``DUMP_SEC_PHASE``
-(a handoff clears both phase registers). While the two-quadrant PLL is locked,
+(a handoff from an acquisition result clears both phase registers, a host
+start does not). While the two-quadrant PLL is locked,
 the carrier may sit half a cycle off, which the four-quadrant discriminator
 would read as plus or minus pi. So, once the secondary phase is in force and
 PLL_LOCKED is 1, the sequencer sums ``Re(P_C)`` (wiped) over the next
@@ -2511,6 +2536,14 @@ or at once for a positive sum, the polarity is confirmed, the PILOT event is
 set, the PLL becomes four-quadrant and integrations may exceed 10 epochs. A
 write that makes the secondary phase invalid clears the confirmation at the
 dump where it applies.
+
+The check runs in PLL_LOCK and later states in automatic operation. An
+integration without PLL_LOCKED, without the secondary phase in force, or with
+``DUMP_SEC_PHASE.VALID`` at 0 starts the sum again, and a sum of zero counts as
+positive. The sequencer clears the confirmation when it handles an integration
+whose secondary phase is not in force or whose ``DUMP_SEC_PHASE`` reads
+invalid, so a write made shortly after a dump may clear it one integration
+early.
 
 Ambiguity resolution
 --------------------
@@ -2556,7 +2589,11 @@ Commands
        its dwell and loss counts restarted.
 
 Manual operation survives starts and stops, so a host can set MANUAL and then
-start a channel that runs only on host-committed words.
+start a channel that runs only on host-committed words. A start in manual
+operation takes the mode but leaves the state unchanged. A stop puts a channel
+in HANDOFF or a tracking state to IDLE, also in manual operation, and host
+commands act in manual operation. Bit sync and the pilot check pause in manual
+operation, but a half-cycle step already requested is still confirmed.
 
 Events and interrupts
 ---------------------
@@ -2566,6 +2603,12 @@ When it is also enabled in ``SEQ_CH_EVENT_EN``, the channel's bit in
 ``SEQ_EVENT_SUMMARY`` reads 1 and IRQ status bit CHAN_EVENT is set, so any
 state change can raise the interrupt. The summary bit clears when the host
 clears the event bits, and CHAN_EVENT is cleared separately in IRQ_STATUS.
+CHAN_EVENT is set for each occurrence of an enabled event, whether or not its
+bit was already set, and enabling a bit that is already set does not set it.
+
+The lock flags, NH_VALID, SEC_VALID and C/N0 of ``SEQ_CH_STATE`` and of the
+measurement records are those of the latest integration of the present
+generation, and they read 0 after a start, a stop or REACQ.
 
 Measurements
 ============
@@ -2583,11 +2626,13 @@ on the same sample, because each of the three engines latches a slot into its
 bank in that slot's cycle of the round.
 
 For each latched epoch, ``MEAS_EPOCHS`` increments and IRQ status bit
-MEAS_EPOCH is set, and while ``MEAS_CFG.EN`` is 1 one measurement record per
-latched channel is formed, in ascending channel order. ``MEAS_STATUS.BUSY`` is
-1 from the latch until the last record has entered the record FIFO or been
-dropped. An epoch flag that arrives while BUSY is 1 is ignored and counted as
-MEAS_OVERRUN. Epochs at least 1,000 samples apart do not overrun, because a
+MEAS_EPOCH is set. If ``MEAS_CFG.EN`` is 1 when the epoch is latched, one
+measurement record per latched channel is formed, in ascending channel order,
+and otherwise none. ``MEAS_STATUS.BUSY`` is 1 from the latch until the last
+record has entered the record FIFO or been dropped. Without records, BUSY is 1
+only while the latch banks are copied, for about 30 core cycles. An epoch flag
+that arrives while BUSY is 1 is ignored and counted as MEAS_OVERRUN, and it
+does not increment MEAS_EPOCHS. Epochs at least 1,000 samples apart do not overrun, because a
 record that finds the record FIFO full is dropped rather than waited for.
 
 Combined delay
@@ -2608,7 +2653,8 @@ This is ``s = frac(2 (theta_C - theta_I) - 1/2)`` and ``cd = s + round(c - s)``,
 eq. (12) of the reference paper (Section 3) counted in T_s. The 1/2 removes the
 quarter cycle of the pilot's quadrature convention. The frame of 18,000 epochs
 of 28,644 T_s is 515,592,000 T_s, not a power of two, so the result is reduced
-modulo that number, and cd always lies within T_s/2 of c around the frame. For
+modulo that number, and cd - c, taken modulo the frame, always lies in
+(-T_s/2, T_s/2]. For
 example, c = 0.2 T_s and s = 0.9 T_s give round(-0.7) = -1 and cd = -0.1 T_s,
 which is reported as 515,591,999.9 T_s. When c - s is an integer plus one
 half, the upper integer is chosen. The combined delay is formed for
@@ -2617,7 +2663,9 @@ all channels and marked valid only in COHERENT.
 Measurement record
 ------------------
 
-The record layout is in `Record formats`_. It carries the latched tick,
+The record layout is in `Record formats`_. The state, mode, lock flags, C/N0,
+tag and gap flag are the values in force when the record is formed, a few tens
+of core cycles after the epoch sample. It carries the latched tick,
 fraction, epoch, carrier phases and cycle counts and carrier words, the
 combined delay, the sample index of the epoch sample, the latest C/N0 and lock
 flags, the state, the mode, the tag and the gap flag (IRQ status bit 1 when the
@@ -2920,23 +2968,32 @@ A record starts with a header word. Word k of a record is at byte offset
      - Real and imaginary integration sums of correlators 0 to 8.
 
 A dump record is written for each integration of a channel whose
-``CH_MODE.DUMP_REC_EN`` is 1. With the words, slew and steps in force, the
-model can reproduce all dumps and latched phases of a closed-loop run bit for
-bit.
+``CH_MODE.DUMP_REC_EN`` is 1 when the integration reaches the head of the dump
+queue. Words 0 to 2 come from the NCO words that the NCO attaches to the
+partial sum closing the integration. These are the words in force during the
+integration, without slew offset, and the slew and steps applied at the dump
+that began it. Slew and steps are zero for the first integration after a
+start. When the closing partial sum was lost, the integration runs on and the
+record carries the words of the partial sum that finally closes it. With the
+words, slew and steps in force, the model can reproduce all dumps and latched
+phases of a closed-loop run bit for bit.
 
 Rings
 -----
 
-Ring 0 takes measurement records and ring 1 symbol and dump records, in the
-order they are produced. A ring occupies SIZE words from its base address.
+Ring 0 takes measurement records and ring 1 symbol and dump records. Records
+of one kind keep the order in which they are produced, and the order between a
+symbol and a dump record that wait together is free. A ring occupies SIZE words from its base address.
 WPTR and RPTR are word offsets. The ring holds
 ``used = (WPTR - RPTR) mod SIZE`` words and at most SIZE - 1, so WPTR = RPTR
 means empty.
 
 * When a record reaches the head of the record FIFO and its ring has fewer
-  than its length of free words (``SIZE - 1 - used``, with the RPTR value held
-  in that cycle), it is dropped and counted (MEAS_RING_FULL or SYM_RING_FULL)
-  and the ring's FULL status bit is set.
+  than its length of free words, it is dropped and counted (MEAS_RING_FULL or
+  SYM_RING_FULL) and the ring's FULL status bit is set. The free words are
+  SIZE - 1 minus the words from RPTR (the value held in that cycle) to the end
+  of the last record accepted for the ring, so records whose bursts still wait
+  for their response count as used.
 * Otherwise its words are written from WPTR on, wrapping at the end of the
   ring, so a record may be split across the end.
 * WPTR moves past a record only when all bursts that carry a word of it have
@@ -2944,8 +3001,10 @@ means empty.
 * After each WPTR advance, if THRESH is not 0 and used is at least THRESH, the
   ring's threshold IRQ status bit is set.
 * Setting EN from 0 to 1 sets WPTR and RPTR to 0 and clears the status bits.
-  Clearing EN stops new records for the ring, and records already in the FIFO
-  are still written.
+  Bursts of the ring still in flight then complete without moving WPTR, and
+  their records are lost. Clearing EN stops new records for the ring, and
+  records already in the FIFO are still written, from offset 0 if EN has been
+  set again.
 
 The host advances RPTR after reading. A value of RPTR that lies ahead of WPTR
 makes the ring look full or garbled, and avoiding it is up to software.
@@ -2959,7 +3018,8 @@ one ring in FIFO order to consecutive addresses, has at most
 boundary and does not wrap past the ring end. ``awid`` is the ring number, write
 data follows the order of the addresses, and ``wlast`` marks the last beat of
 each burst. How words are grouped into bursts and how many bursts are in flight
-is free within these rules.
+is free within these rules. Write data may be presented before its address has
+been accepted.
 
 Write errors
 ------------
@@ -2970,6 +3030,8 @@ the failing burst. Bursts of the ring already issued still complete but do not
 move WPTR, and records of the ring that reach the head of the FIFO while ERR is
 1 are dropped and counted as ring full. The other ring carries on. When the
 host clears ERR, the ring resumes at WPTR with the next record that arrives.
+Every response other than OKAY is counted and sets ERR, also for a burst that
+could no longer move WPTR.
 
 Conflicts
 =========
@@ -3000,6 +3062,10 @@ fixed as below, or the order is stated to be free.
    * - GO during a start, or a handoff during a host start
      - A GO during a start is refused. A host GO or STOP cancels a pending or
        running request of the channel, and its result is discarded.
+   * - Sequencer stop and host ``NCO_START`` write to one channel in one cycle
+     - The stop acts first and the host write second. A GO then queues the
+       channel for its new start, and the generation increments twice. A
+       STOP write has the effect of a single stop.
    * - Code SRAM write and prefetch of that code
      - Prefetch has the port first. Buffered chips keep the old value, later
        refills see the new one. The changeover chip is not defined.
