@@ -9,7 +9,11 @@ import sys
 
 import mutant_tree as tree
 
+# Rows per unit: three for each of the first six units, two for the six after
+# them, 30 in all
 PER_UNIT = 3
+PER_UNIT_LATER = 2
+LATER_UNITS = ("lnt_disc", "lnt_loop", "lnt_chan_seq", "lnt_meas", "lnt_dma", "lnt_acq")
 SEED = "lenticular-gnss-mutants"
 
 # Files of each unit, with the test that exercises each file best. The shared
@@ -43,6 +47,15 @@ UNITS = {
     "lnt_dump": [
         ("rtl/lnt_dump_regs.sv", "bit_edge"),
         ("rtl/lnt_dump*.sv", "corr_all_modes"),
+    ],
+    "lnt_disc": [
+        ("rtl/lnt_disc*.sv", "loop_unit"),
+    ],
+    "lnt_loop": [
+        ("rtl/lnt_loop*.sv", "loop_unit"),
+    ],
+    "lnt_chan_seq": [
+        ("rtl/lnt_chan_seq*.sv", "loop_unit"),
     ],
 }
 
@@ -262,7 +275,7 @@ def draw_unit(unit, rows, folder):
     if not files:
         sys.exit(f"draw: no RTL files of {unit} yet")
     have = [row for row in rows if row["unit"] == unit]
-    need = PER_UNIT - len(have)
+    need = (PER_UNIT_LATER if unit in LATER_UNITS else PER_UNIT) - len(have)
     if need <= 0:
         print(f"draw: {unit} already has {len(have)} rows")
         return []
