@@ -96,7 +96,12 @@ constexpr uint64_t kAckTimeout = 4000;
 constexpr uint64_t kRecordTimeout = 20000;
 constexpr uint64_t kStopWindow = 64;
 constexpr uint64_t kThroughputLimit = 10000;
-constexpr uint64_t kWatchdog = 400000000;
+// A whole run takes about 1.6 million cycles with 50 trials, so a hung loop
+// ends on the cycle watchdog long before any wall-clock limit.
+constexpr uint64_t kWatchdogBase = 2000000;
+constexpr uint64_t kWatchdogPerTrial = 60000;
+unsigned pull_in_trial_count();
+uint64_t watchdog_cycles();
 
 // Pull-in trials: R21 target as the lock part of the present states reach it.
 // At least 95% of the trials must declare PLL lock within 400 epochs.
@@ -429,7 +434,11 @@ struct Bench {
       in.req_wstrb = 0xF;
     }
     in.intg_valid = !offers.empty() && in.rst_n;
-    if (now > kWatchdog) finished = true;
+    if (!finished && now > watchdog_cycles()) {
+      fail("cycle watchdog: the scenario did not end within %llu cycles",
+            static_cast<unsigned long long>(watchdog_cycles()));
+      finished = true;
+    }
     return finished ? 1 : 0;
   }
 
@@ -1317,9 +1326,16 @@ void Bench::test_pull_in() {
   pull_in_trials(target_only ? kPullInTargetCn0 : kPullInLoopCn0);
 }
 
-void Bench::pull_in_trials(double cn0) {
+unsigned pull_in_trial_count() {
   unsigned trials = kPullInTrials;
   if (const char *text = std::getenv("LOOP_TRIALS")) trials = unsigned(std::atoi(text));
+  return trials;
+}
+
+uint64_t watchdog_cycles() { return kWatchdogBase + kWatchdogPerTrial * pull_in_trial_count(); }
+
+void Bench::pull_in_trials(double cn0) {
+  const unsigned trials = pull_in_trial_count();
   note("pull-in: %u trials in mode 3 at %.0f dB-Hz from +-500 Hz and +-0.5 tick", trials, cn0);
   const unsigned c = 0;
   configure(c, lnt::kModeB1cPilot, 1, profile_word(0, 1, 1));
@@ -1432,7 +1448,7 @@ int lt_start(unsigned long long seed, svBit verbose, svBit target_only) {
   bench->target_only = target_only != 0;
   std::printf("[%s] seed %llu\n", bench->test_name(), seed);
   bench->task.start([] { bench->scenario(); });
-  return int(kWatchdog);
+  return int(watchdog_cycles());
 }
 
 int lt_cycle(svBit rst_n, svBit intg_ready, svBit loop_ack, unsigned stop, unsigned single_epoch,
