@@ -198,7 +198,9 @@ module lnt_nco_lane
 
   assign dump_valid = dump;
   assign dump_slot = s1_slot_q;
-  assign dump_epoch = s1_q.epoch;
+  // Epoch count after the dump, which is the tag of the closing integration
+  // and of the loop updates computed from it
+  assign dump_epoch = (s1_q.epoch == EPOCH_LAST) ? '0 : s1_q.epoch + 1'b1;
 
   // Carrier phase, low words
   assign b1c_phase_sum = {1'b0, s1_q.b1c.phase} + {1'b0, s1_q.b1c.freq};
