@@ -15,6 +15,7 @@
 
 #include "lnt_model.h"
 #include "lnt_regs.h"
+#include "lnt_tb_axi.h"
 
 namespace lnt_tb {
 
@@ -426,6 +427,10 @@ class Bench {
   RegModel regs;
   StreamChecker stream;
   HostTask task;
+  AxiMemory axi;
+
+  // Every delivered sample, for tests that replay the stream through a model
+  std::function<void(const Delivered &)> on_deliver;
 
   std::string test_name;
   uint64_t seed;

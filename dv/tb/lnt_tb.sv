@@ -10,6 +10,7 @@ module lnt_tb;
 
   typedef byte unsigned ubyte_t;
   typedef longint unsigned ulongint_t;
+  typedef int unsigned uint_t;
 
   localparam int unsigned CORE_HALF_PS = 1250;
 
@@ -62,6 +63,27 @@ module lnt_tb;
     output int unsigned next_araddr,
     output bit next_rready
   );
+  import "DPI-C" function void lnt_tb_axi_edge(
+    input bit rst_n,
+    input bit awvalid,
+    input int unsigned awid,
+    input longint unsigned awaddr,
+    input int unsigned awlen,
+    input int unsigned awsize,
+    input int unsigned awburst,
+    input int unsigned awcache,
+    input int unsigned awprot,
+    input bit wvalid,
+    input longint unsigned wdata,
+    input int unsigned wstrb,
+    input bit wlast,
+    input bit bready,
+    output bit awready,
+    output bit wready,
+    output bit bvalid,
+    output int unsigned bid,
+    output int unsigned bresp
+  );
   import "DPI-C" function int unsigned lnt_tb_errors();
   import "DPI-C" function void lnt_tb_report(input string message);
   import "DPI-C" function int unsigned lnt_tb_finish();
@@ -99,9 +121,7 @@ module lnt_tb;
   logic [REG_DATA_W-1:0] s_axil_rdata;
   logic [1:0] s_axil_rresp;
 
-  // DMA master, answered by an idle memory. Its payload is not looked at
-  // while DMA is not built.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // DMA master, answered by the memory model on the host side
   logic m_axi_awvalid;
   logic m_axi_awready;
   logic [3:0] m_axi_awid;
@@ -120,7 +140,6 @@ module lnt_tb;
   logic m_axi_bready;
   logic [3:0] m_axi_bid;
   logic [1:0] m_axi_bresp;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic irq;
 
@@ -182,12 +201,6 @@ module lnt_tb;
   assign stream_ready = `LNT_TB_SMP_STREAM.ready;
   assign stream_sample = `LNT_TB_SMP_STREAM.sample;
 
-  // Idle memory on the DMA master
-  assign m_axi_awready = 1'b1;
-  assign m_axi_wready = 1'b1;
-  assign m_axi_bvalid = 1'b0;
-  assign m_axi_bid = '0;
-  assign m_axi_bresp = '0;
   assign s_axil_awprot = 3'b000;
   assign s_axil_arprot = 3'b000;
 
@@ -253,6 +266,11 @@ module lnt_tb;
     s_axil_arvalid = 1'b0;
     s_axil_araddr = '0;
     s_axil_rready = 1'b0;
+    m_axi_awready = 1'b0;
+    m_axi_wready = 1'b0;
+    m_axi_bvalid = 1'b0;
+    m_axi_bid = '0;
+    m_axi_bresp = '0;
   end
 
   // Errors found by the host end the test with a failure
@@ -307,6 +325,13 @@ module lnt_tb;
   bit next_bready;
   bit next_arvalid;
   bit next_rready;
+  bit next_m_awready;
+  bit next_m_wready;
+  bit next_m_bvalid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  int unsigned next_m_bid;
+  int unsigned next_m_bresp;
+  /* verilator lint_on UNUSEDSIGNAL */
   int core_cycles;
 
   initial core_cycles = 0;
@@ -330,7 +355,8 @@ module lnt_tb;
                 irq,
                 stream_valid,
                 m_axi_awvalid,
-                m_axi_wvalid
+                m_axi_wvalid,
+                m_axi_bready
               }
           )) begin
         lnt_tb_report("a control output of lnt_top is unknown out of reset");
@@ -338,6 +364,18 @@ module lnt_tb;
       if (stream_valid === 1'b1 && $isunknown(stream_sample)) begin
         lnt_tb_report("the sample stream carries unknown bits");
       end
+
+      lnt_tb_axi_edge(rst_core_n === 1'b1, m_axi_awvalid === 1'b1, uint_t'(m_axi_awid),
+                      ulongint_t'(m_axi_awaddr), uint_t'(m_axi_awlen), uint_t'(m_axi_awsize),
+                      uint_t'(m_axi_awburst), uint_t'(m_axi_awcache), uint_t'(m_axi_awprot),
+                      m_axi_wvalid === 1'b1, ulongint_t'(m_axi_wdata), uint_t'(m_axi_wstrb),
+                      m_axi_wlast === 1'b1, m_axi_bready === 1'b1, next_m_awready,
+                      next_m_wready, next_m_bvalid, next_m_bid, next_m_bresp);
+      m_axi_awready <= next_m_awready;
+      m_axi_wready <= next_m_wready;
+      m_axi_bvalid <= next_m_bvalid;
+      m_axi_bid <= next_m_bid[3:0];
+      m_axi_bresp <= next_m_bresp[1:0];
 
       finished = lnt_tb_core_edge(
         $time,

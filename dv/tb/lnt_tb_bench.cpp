@@ -13,6 +13,7 @@ Bench::Bench(const std::string &test, uint64_t seed_value)
       smp(seed_value ^ 0x9E3779B97F4A7C15ULL),
       axil(delay_rng),
       stream(smp.log(), lnt::SmpResetValues()),
+      axi(seed_value ^ 0xA0761D6478BD642FULL),
       test_name(test),
       seed(seed_value) {
   smp.set_source(uniform_source(), seed_value);
@@ -61,8 +62,8 @@ bool Bench::core_edge(const CoreInputs &in, CoreOutputs &out) {
   if (!rst_seen && !core_rst_seen_prev_ && in.stream_valid) {
     error("the sample stream is valid while rst_core_n is low");
   }
-  if ((in.dma_awvalid || in.dma_wvalid) && !dma_reported_) {
-    error("the DMA master requests a write, but DMA is not built and never enabled");
+  if (cycle > 1 && (in.dma_awvalid || in.dma_wvalid) && !axi.traffic_allowed && !dma_reported_) {
+    error("the DMA master requests a write, but the test never enabled DMA");
     dma_reported_ = true;
   }
 
@@ -72,13 +73,17 @@ bool Bench::core_edge(const CoreInputs &in, CoreOutputs &out) {
   // Delivered samples
   if (rst_seen && in.stream_valid && in.stream_ready) {
     const StreamChecker::Events before = stream.events;
-    stream.deliver(Delivered{in.stream_i, in.stream_q, in.stream_index, in.stream_epoch,
-                             in.stream_blank, in.stream_gap, cycle});
+    const Delivered delivered{in.stream_i,     in.stream_q,     in.stream_index, in.stream_epoch,
+                              in.stream_blank, in.stream_gap, cycle};
+    stream.deliver(delivered);
+    if (on_deliver) on_deliver(delivered);
     if (stream.events.hist_ready != before.hist_ready) {
       regs.irq_event(16, cycle);
       if (verbose) note("model: histogram window %u ended", stream.model().hist_seq());
     }
     if (stream.events.blanked != before.blanked) regs.irq_event(LNT_CNT_BLANKED, cycle);
+    // An epoch sample is latched by lnt_meas, which sets MEAS_EPOCH a few cycles later
+    if (delivered.epoch) regs.irq_event(18, cycle);
     if (stream.events.gaps != before.gaps) {
       ++regs.sample_gaps;
       regs.irq_event(LNT_CNT_SAMPLE_GAP, cycle);

@@ -78,8 +78,6 @@ module lnt_tb_dump_mon
     output int unsigned pilot_confirmed
   );
 
-  localparam int unsigned LATCH_TIMEOUT = 32;
-
   // Delivered samples, integrations and symbols
   always @(posedge clk_core) begin : streams
     if (rst_core_n === 1'b1) begin
@@ -113,60 +111,50 @@ module lnt_tb_dump_mon
     end
   end
 
-  // Epoch latch banks. lnt_meas is not built, so the monitor reads the banks
-  // itself, one channel at a time, through the read port that lnt_top ties
-  // off. Forces change on the falling edge to stay clear of the sampling edge.
+  // Epoch latch banks, watched while lnt_meas copies them. Each answer belongs
+  // to the channel read in the cycle before, and a set ends at the last channel.
   logic [INDEX_W-1:0] latch_index;
-  logic latch_read;
+  bit latch_watching;
+  bit latch_pending;
   logic [CHAN_W-1:0] latch_channel;
-  int unsigned latch_wait;
 
-  initial begin : latch_reader
-    latch_read = 1'b0;
-    latch_channel = '0;
+  initial begin : latch_watch
+    latch_watching = 1'b0;
+    latch_pending = 1'b0;
     forever begin
       @(posedge clk_core);
-      if (rst_core_n === 1'b1 && latch.epoch === 1'b1 && lnt_tb_corr_active()) begin
-        latch_index = latch.epoch_index;
-        @(negedge clk_core);
-        force latch.rd_en = latch_read;
-        force latch.rd_channel = latch_channel;
-        for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-          if (c != 0) @(negedge clk_core);
-          latch_read = 1'b1;
-          latch_channel = CHAN_W'(c);
-          @(posedge clk_core);
-          latch_wait = 0;
-          if (latch.rd_valid !== 1'b1) begin
-            @(negedge clk_core);
-            latch_read = 1'b0;
-            @(posedge clk_core);
-            while (latch.rd_valid !== 1'b1 && latch_wait < LATCH_TIMEOUT) begin
-              @(posedge clk_core);
-              latch_wait++;
-            end
-          end
-          if (latch.rd_valid !== 1'b1) begin
-            lnt_tb_corr_monitor_error("the epoch latch bank does not answer a read");
-          end else begin
-            if ($isunknown(latch.rd_data.active) ||
-                (latch.rd_data.active === 1'b1 && $isunknown(latch.rd_data))) begin
-              lnt_tb_corr_monitor_error("an epoch latch entry carries unknown bits");
-            end
-            lnt_tb_corr_latch_entry(int'(c), latch.rd_data.active, int'(latch.rd_data.gen),
-                                    latch.rd_data.b1c_phase, latch.rd_data.b1c_cycles,
-                                    latch.rd_data.b1c_freq, latch.rd_data.b1i_phase,
-                                    latch.rd_data.b1i_cycles, latch.rd_data.b1i_freq,
-                                    latch.rd_data.code_frac, word_t'(latch.rd_data.code_tick),
-                                    latch.rd_data.code_freq, word_t'(latch.rd_data.epoch));
-          end
-          @(negedge clk_core);
-          latch_read = 1'b0;
-        end
-        release latch.rd_en;
-        release latch.rd_channel;
-        lnt_tb_corr_latch_done($time, wide_t'(latch_index));
+      if (rst_core_n !== 1'b1) begin
+        latch_watching = 1'b0;
+        latch_pending = 1'b0;
+        continue;
       end
+      if (latch_watching && latch_pending) begin
+        if (latch.rd_valid !== 1'b1) begin
+          lnt_tb_corr_monitor_error("the epoch latch bank does not answer a read");
+        end else begin
+          if ($isunknown(latch.rd_data.active) ||
+              (latch.rd_data.active === 1'b1 && $isunknown(latch.rd_data))) begin
+            lnt_tb_corr_monitor_error("an epoch latch entry carries unknown bits");
+          end
+          lnt_tb_corr_latch_entry(int'(latch_channel), latch.rd_data.active,
+                                  int'(latch.rd_data.gen), latch.rd_data.b1c_phase,
+                                  latch.rd_data.b1c_cycles, latch.rd_data.b1c_freq,
+                                  latch.rd_data.b1i_phase, latch.rd_data.b1i_cycles,
+                                  latch.rd_data.b1i_freq, latch.rd_data.code_frac,
+                                  word_t'(latch.rd_data.code_tick), latch.rd_data.code_freq,
+                                  word_t'(latch.rd_data.epoch));
+          if (latch_channel == CHAN_W'(NUM_CHANNELS - 1)) begin
+            lnt_tb_corr_latch_done($time, wide_t'(latch_index));
+            latch_watching = 1'b0;
+          end
+        end
+      end
+      if (latch.epoch === 1'b1 && lnt_tb_corr_active()) begin
+        latch_index = latch.epoch_index;
+        latch_watching = 1'b1;
+      end
+      latch_pending = latch.rd_en === 1'b1;
+      latch_channel = latch.rd_channel;
     end
   end
 

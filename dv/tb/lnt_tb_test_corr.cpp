@@ -54,7 +54,7 @@ LNT_TEST(corr_all_modes, 4000000) {
   }
   SignalPlan signal = signal_plan(tb, satellites, 1500, 3000);
   start_signal(tb, corr, signal);
-  corr.write(LNT_CTRL, LNT_CTRL_TRACK_EN);
+  corr.enable_tracking();
 
   std::vector<CodeEntries> entries;
   for (unsigned k = 0; k < satellites.size(); ++k) {
@@ -101,7 +101,7 @@ LNT_TEST(start_all_engine, 2500000) {
   for (int k = 0; k < 2; ++k) satellites.push_back(random_satellite(tb.rng, 48.0));
   SignalPlan signal = signal_plan(tb, satellites, 2000, 4000);
   start_signal(tb, corr, signal);
-  corr.write(LNT_CTRL, LNT_CTRL_TRACK_EN);
+  corr.enable_tracking();
   std::vector<CodeEntries> entries;
   for (unsigned k = 0; k < satellites.size(); ++k) {
     entries.push_back(load_satellite(corr, signal, k));
@@ -148,7 +148,7 @@ LNT_TEST(spacing_limits, 2000000) {
   const std::vector<lnt::SatelliteParams> satellites{random_satellite(tb.rng, 52.0)};
   SignalPlan signal = signal_plan(tb, satellites, 2000, 4000);
   start_signal(tb, corr, signal);
-  corr.write(LNT_CTRL, LNT_CTRL_TRACK_EN);
+  corr.enable_tracking();
   const CodeEntries codes = load_satellite(corr, signal, 0);
 
   const uint32_t refused[][2] = {{0, 4}, {25, 4}, {31, 4}, {8, 0}, {8, 9}, {8, 16}};
@@ -191,7 +191,7 @@ LNT_TEST(zero_doppler, 2000000) {
   satellite.doppler_rate_hz_s = 0.0;
   SignalPlan signal = signal_plan(tb, {satellite}, 2000, 4000);
   start_signal(tb, corr, signal);
-  corr.write(LNT_CTRL, LNT_CTRL_TRACK_EN);
+  corr.enable_tracking();
   const CodeEntries codes = load_satellite(corr, signal, 0);
 
   struct Case {
@@ -245,7 +245,7 @@ LNT_TEST(bit_edge, 3000000) {
   start_signal(tb, corr, signal);
   const uint64_t edge = uint64_t(signal.offset) + kEdgeSample;
 
-  corr.write(LNT_CTRL, LNT_CTRL_TRACK_EN);
+  corr.enable_tracking();
   const CodeEntries codes = load_satellite(corr, signal, 0);
 
   // The first epoch boundary of every channel comes one epoch before the edge

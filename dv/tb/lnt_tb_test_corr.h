@@ -118,6 +118,9 @@ class CorrPath {
   uint8_t write(uint32_t addr, uint32_t value);
   uint32_t read(uint32_t addr);
   void set_sequencer(unsigned channel, bool single_epoch, bool pilot_confirmed);
+  // Every channel in manual operation, then CTRL.TRACK_EN, so that no loop
+  // update and no sequencer state change reaches the correlator path
+  void enable_tracking();
   void expect_counter(unsigned n, uint32_t expected, const char *what);
   // Waits until the design has had time for every output, then compares the rest
   void settle();

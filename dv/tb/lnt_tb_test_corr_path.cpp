@@ -182,6 +182,17 @@ uint32_t CorrPath::read(uint32_t addr) {
   return op->rdata;
 }
 
+void CorrPath::enable_tracking() {
+  for (unsigned c = 0; c < LNT_NUM_CHANNELS; ++c) {
+    OpPtr op = tb_.start_write(LNT_SEQ_CH_CMD(c), LNT_CMD_MANUAL);
+    tb_.wait_op(op);
+    if (op->resp != kRespOkay) {
+      error("write MANUAL to SEQ_CH_CMD(%u): BRESP %u, expected OKAY", c, op->resp);
+    }
+  }
+  write(LNT_CTRL, LNT_CTRL_TRACK_EN);
+}
+
 void CorrPath::set_sequencer(unsigned channel, bool single_epoch, bool pilot_confirmed) {
   const uint32_t bit = 1u << channel;
   forced_single_epoch_ =

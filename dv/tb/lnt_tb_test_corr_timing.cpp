@@ -171,7 +171,7 @@ void wait_model(Bench &tb, CorrPath &corr) {
 LNT_TEST(shadow_timing, 4500000) {
   CorrPath corr(tb);
   start_noise(tb, corr, 1000, 2500);
-  corr.write(LNT_CTRL, LNT_CTRL_TRACK_EN);
+  corr.enable_tracking();
   const std::vector<CodeEntries> entries = load_random_codes(tb, corr, 2);
 
   const uint64_t s0 = corr.last_index() + kStartLead;
@@ -234,7 +234,7 @@ LNT_TEST(shadow_timing, 4500000) {
 LNT_TEST(torn_update, 3000000) {
   CorrPath corr(tb);
   start_noise(tb, corr, 800, 2000);
-  corr.write(LNT_CTRL, LNT_CTRL_TRACK_EN);
+  corr.enable_tracking();
   const std::vector<CodeEntries> entries = load_random_codes(tb, corr, 2);
 
   const unsigned modes[] = {5, 3, 1, 4, 2, 5, 3, 1};
@@ -293,7 +293,7 @@ LNT_TEST(torn_update, 3000000) {
 LNT_TEST(epoch_coincide, 2500000) {
   CorrPath corr(tb);
   start_noise(tb, corr, 0, 0);
-  corr.write(LNT_CTRL, LNT_CTRL_TRACK_EN);
+  corr.enable_tracking();
   const std::vector<CodeEntries> entries = load_random_codes(tb, corr, 2);
 
   // Events of the flagged samples, seen by the model
@@ -380,7 +380,7 @@ LNT_TEST(slew, 3500000) {
   satellite.carrier_phase_cycles = tb.rng.uniform();
   SignalPlan signal = signal_plan(tb, {satellite}, 1500, 3000);
   start_signal(tb, corr, signal);
-  corr.write(LNT_CTRL, LNT_CTRL_TRACK_EN);
+  corr.enable_tracking();
   const CodeEntries codes = load_codes(corr, signal.codes[0], 0, 0, 0, 0);
 
   // Rates at and beyond the limit
@@ -457,7 +457,7 @@ LNT_TEST(slew, 3500000) {
 LNT_TEST(restart, 4500000) {
   CorrPath corr(tb);
   start_noise(tb, corr, 1500, 3000);
-  corr.write(LNT_CTRL, LNT_CTRL_TRACK_EN);
+  corr.enable_tracking();
   const std::vector<CodeEntries> entries = load_random_codes(tb, corr, 2);
 
   const unsigned modes[] = {3, 5, 1, 4, 2};
@@ -567,7 +567,7 @@ LNT_TEST(restart, 4500000) {
 LNT_TEST(n7_wrap, 3200000) {
   CorrPath corr(tb);
   start_noise(tb, corr, 1500, 3000);
-  corr.write(LNT_CTRL, LNT_CTRL_TRACK_EN);
+  corr.enable_tracking();
   const std::vector<CodeEntries> entries = load_random_codes(tb, corr, 2);
 
   // N = 7 is refused where the B1I data set the grid
@@ -596,8 +596,16 @@ LNT_TEST(n7_wrap, 3200000) {
     plan.sec_valid = channel % 2 == 0;
     plan.tag = 0x70 + channel;
     plan.staging = fast_staging(tb.rng, item.mode, s0, s0 + item.first_end, item.epoch_after);
-    if (item.confirmed) corr.set_sequencer(channel, false, true);
     start_channel(corr, channel, plan);
+    ++channel;
+  }
+
+  // The sequencer takes each channel's mode at its GO, and a confirmed pilot
+  // belongs to a B1C mode, so the hook confirms only after the starts
+  tb.wait_cycles(32);
+  channel = 0;
+  for (const Case &item : cases) {
+    if (item.confirmed) corr.set_sequencer(channel, false, true);
     ++channel;
   }
 
