@@ -1,0 +1,264 @@
+// Closed-loop and DMA tests: host steps, ring reader and the replay of records through the model
+#ifndef LNT_TB_TEST_LOOP_H
+#define LNT_TB_TEST_LOOP_H
+
+#include <array>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "lnt_records.h"
+#include "lnt_tb_steps.h"
+#include "lnt_tb_test_corr.h"
+#include "lnt_track.h"
+
+namespace lnt_tb {
+
+constexpr uint64_t kEpochSampleCount = 40000;
+constexpr unsigned kLoopChannels = lnt::kChannels;
+
+// Loop bandwidths of one profile in Hz, turned into coefficients by the
+// firmware formulas of the specification
+struct LoopProfile {
+  double pll_hz = 0.0;
+  double fll_hz = 0.0;
+  double dll_hz = 0.0;
+  double sc_hz = 0.0;
+  unsigned pullin_log2 = 4;
+  // Pull-in designs: a second-order PLL (PLL_K3 = 0, w = B/0.53, K1 = 1.414 w,
+  // K2 = w^2 T0) and a first-order FLL (FLL_K2 = 0)
+  bool pll_second_order = false;
+  bool fll_second_order = true;
+};
+
+// Register value of coefficient K with unit factor U: the largest shift that
+// keeps the mantissa within 24 signed bits
+uint32_t coefficient_register(double k, double unit);
+
+struct ProfileRegisters {
+  std::array<uint32_t, 9> coefficients{};  // PLL K1 K2 K3, FLL K1 K2, DLL K1 K2, SC K1 K2
+  uint32_t pullin_avg = 4;
+};
+// dll_gain is g of the DLL formula, the code error in ticks per unit of D
+ProfileRegisters profile_registers(const LoopProfile &profile, double dll_gain);
+
+// Sequencer and discriminator settings of a closed-loop run
+struct SequencerPlan {
+  uint32_t dwell_pullin = 120;
+  uint32_t dwell_pll = 50;
+  uint32_t loss_count = 20;
+  uint32_t pll_lock_thr = 0x4CCD;
+  uint32_t code_lock_thr = 0x1A00;
+  uint32_t lock_filter = 4;
+};
+
+struct RingPlan {
+  bool enable = false;
+  uint64_t base = 0;
+  uint32_t size = 16;
+  uint32_t thresh = 0;
+};
+
+struct DmaPlan {
+  std::array<RingPlan, 2> rings{};
+  unsigned cache = 3;
+  unsigned prot = 0;
+  unsigned max_len = 15;
+};
+
+struct LoopChannel {
+  unsigned mode = lnt::kModeB1cPilot;
+  unsigned epochs = 1;
+  bool dump_rec = true;
+  bool sym = false;
+  unsigned spacing_b1i = 8;
+  unsigned spacing_b1c = 4;
+  unsigned satellite = 0;
+  unsigned tag = 0;
+  unsigned profile_pullin = 0;
+  unsigned profile_lock = 1;
+  unsigned profile_coherent = 1;
+};
+
+// One received record with where it was found
+struct RingRecord {
+  unsigned ring = 0;
+  uint32_t offset = 0;
+  Cycle cycle = 0;
+  std::vector<uint64_t> words;
+};
+
+// The correlator-path model driven by the delivered samples, with the NCO
+// words, slews and steps taken from the dump records. Each dump record's sums
+// and each measurement record's latched fields are checked against it.
+class Replay {
+ public:
+  Replay();
+  lnt::Track &model() { return model_; }
+
+  void add_sample(const lnt::SmpOut &sample);
+  // A host action that takes effect before the sample of this index
+  void at(uint64_t index, std::function<void(lnt::Track &)> action);
+  void track(unsigned channel);
+  // A channel that runs on its staged words (manual operation): its dump
+  // records are matched by epoch, so a dropped record only goes missing
+  void track_open_loop(unsigned channel);
+  void close(unsigned channel);
+
+  void dump_record(const lnt::DumpRecord &record);
+  void meas_record(const lnt::MeasRecord &record);
+  void symbol_record(const lnt::SymbolRecord &record);
+  // Latches are compared only for epoch samples in [from, until]
+  void set_meas_window(uint64_t from, uint64_t until);
+
+  // Steps the model as far as the records allow
+  void advance();
+  // At the end: nothing may be left unmatched that the model reached
+  void final_checks();
+
+  uint64_t replayed() const { return next_index_; }
+  uint64_t matched_dumps(unsigned channel) const { return channels_[channel].matched_dumps; }
+  uint64_t matched_meas(unsigned channel) const { return channels_[channel].matched_meas; }
+  uint64_t matched_symbols() const { return matched_symbols_; }
+  // Integrations of an open-loop channel the model closed without a record
+  uint64_t missing_dumps(unsigned channel) const { return channels_[channel].open_intg.size(); }
+  const std::vector<lnt::DumpRecord> &dumps(unsigned channel) const {
+    return channels_[channel].records;
+  }
+  unsigned errors() const { return errors_; }
+
+ private:
+  struct Action {
+    uint64_t index;
+    std::function<void(lnt::Track &)> apply;
+  };
+  struct Channel {
+    bool tracked = false;
+    bool open_loop = false;
+    bool closed = false;
+    std::deque<lnt::Integration> open_intg;
+    uint64_t last_dump_sample = 0;
+    uint64_t optional_from = ~uint64_t(0);
+    std::vector<lnt::DumpRecord> records;
+    size_t emitted = 0;
+    size_t committed = 0;
+    std::deque<lnt::MeasRecord> meas;
+    std::deque<lnt::Latch> latches;
+    std::deque<lnt::SymbolRecord> symbols;
+    std::deque<lnt::Symbol> model_symbols;
+    uint64_t matched_dumps = 0;
+    uint64_t matched_meas = 0;
+  };
+  bool blocked();
+  void commit_next(unsigned channel);
+  void collect();
+  void match_meas(unsigned channel, bool final_pass);
+  void match_symbols(unsigned channel, bool final_pass);
+  void match_open_loop(unsigned channel);
+  void fail(const char *format, ...) __attribute__((format(printf, 2, 3)));
+
+  lnt::Track model_;
+  std::deque<lnt::SmpOut> samples_;
+  uint64_t next_index_ = 0;
+  bool have_samples_ = false;
+  std::deque<Action> actions_;
+  std::array<Channel, kLoopChannels> channels_;
+  uint64_t meas_from_ = ~uint64_t(0);
+  uint64_t meas_until_ = 0;
+  uint64_t matched_symbols_ = 0;
+  unsigned errors_ = 0;
+};
+
+// Host side of a closed-loop or DMA test
+class LoopHarness {
+ public:
+  explicit LoopHarness(Bench &tb);
+  ~LoopHarness();
+  LoopHarness(const LoopHarness &) = delete;
+  LoopHarness &operator=(const LoopHarness &) = delete;
+
+  // Registers. CTRL and the channel configuration go through the bench's
+  // register model, the rest is checked for an OKAY response here.
+  void write(uint32_t addr, uint32_t value);
+  uint8_t write_expect(uint32_t addr, uint32_t value, uint8_t resp);
+  uint32_t read(uint32_t addr);
+  uint32_t counter(unsigned n);
+
+  // Stimulus
+  void start_signal(const std::vector<lnt::SatelliteParams> &satellites, unsigned epoch_min,
+                    unsigned epoch_max);
+  lnt::Staging truth(unsigned satellite, unsigned mode, uint64_t s0) const;
+  // Staging as a handoff would give it, off the truth by these errors
+  lnt::Staging handoff(unsigned satellite, unsigned mode, uint64_t s0, double doppler_error_hz,
+                       double code_error_ticks) const;
+  double truth_doppler(unsigned satellite, uint64_t index) const;
+  double truth_ticks(unsigned satellite, uint64_t index) const;
+  uint64_t last_index() const { return last_index_; }
+  void load_satellite(unsigned satellite);
+  void write_profile(unsigned profile, const LoopProfile &loop, double dll_gain);
+  void write_sequencer(const SequencerPlan &plan);
+  void configure(unsigned channel, const LoopChannel &setup);
+  void start(unsigned channel, const lnt::Staging &staging);
+  void stop(unsigned channel);
+  void set_sec_phase(unsigned channel, bool valid, unsigned offset);
+  uint32_t seq_state(unsigned channel);
+
+  // DMA and measurements
+  void setup_dma(const DmaPlan &plan);
+  void enable_measurements(bool enable);
+  void set_ring_enable(unsigned ring, bool enable);
+
+  // Waits while the rings are drained and the model replays
+  void wait_cycles(unsigned cycles);
+  void wait_samples(uint64_t samples);
+  void wait_until(const std::function<bool()> &condition, uint64_t max_samples, const char *what);
+  void service();
+  std::array<bool, 2> drain{true, true};
+
+  // Channels in manual operation keep their staged words
+  bool manual = false;
+  // Clears IRQ status bits of events the bench's register model does not see
+  void clear_irq(uint32_t bits);
+  // A core reset ends every run and restarts the sample index
+  void after_core_reset();
+
+  // Records as they left the rings
+  std::vector<RingRecord> received;
+  std::array<std::vector<lnt::MeasRecord>, kLoopChannels> meas;
+  std::function<void(const RingRecord &)> on_record;
+  uint32_t wptr(unsigned ring);
+  lnt::RingReader &reader(unsigned ring) { return readers_[ring]; }
+
+  // The end of a test: stops every channel, checks the loss counters and
+  // clears what the bench's register model does not follow
+  void finish(const std::vector<unsigned> &counters_allowed);
+
+  Bench &tb;
+  Replay replay;
+  SignalPlan signal;
+  std::array<LoopChannel, kLoopChannels> channels{};
+  std::array<bool, kLoopChannels> started{};
+  std::array<lnt::Staging, kLoopChannels> staged{};
+  DmaPlan dma;
+  uint64_t epoch_flags = 0;
+  uint64_t first_epoch_flag = ~uint64_t(0);
+
+ private:
+  void on_sample(const Delivered &delivered);
+  void find_offset();
+  void dispatch(const RingRecord &record);
+
+  std::vector<lnt::Satellite> satellites_;
+  std::deque<std::pair<uint8_t, uint8_t>> recent_;
+  uint64_t last_index_ = 0;
+  size_t signal_log_start_ = 0;
+  bool offset_known_ = false;
+  std::array<lnt::RingReader, 2> readers_;
+  Cycle last_service_ = 0;
+};
+
+}  // namespace lnt_tb
+
+#endif
