@@ -517,6 +517,13 @@ write always has.
 Loop path
 =========
 
+Records flow from lnt_dump through lnt_disc and lnt_chan_seq to lnt_loop, which
+writes the NCO shadows, one record per integration and in order for each
+channel. The sequencer annotates each record with the state in which its
+integration ran and decides whether the loop may commit. The unit documents
+lnt_disc.rst, lnt_chan_seq.rst, lnt_loop.rst, lnt_meas.rst and lnt_dma.rst in
+this folder describe the internals of these units.
+
 Discriminators
 --------------
 

@@ -75,7 +75,9 @@ plan.
        the wiped pilot prompt, corrects a negative one with a half-cycle
        carrier step at a dump, and only then switches discriminators and
        allows integrations over 10 epochs.
-     - Not built yet. Planned: sec_phase
+     - loop_unit (a negative wiped pilot sum asks for one half-cycle step
+       and confirms at the dump where it applies, a positive one confirms at
+       once). Planned at the top level: sec_phase
    * - R7. With B1C hypotheses half a B1C chip apart, a true delay a quarter
        chip from both neighbors correlates at 0.25 (a 12 dB loss), a side
        hypothesis 0.75 chip away reads the same, and the handoff error could
@@ -101,8 +103,10 @@ plan.
      - Serious
      - PULL_IN always makes one code correction from averaged E-L, applied as
        a slew, and the specification gives an epoch budget per state.
-     - Not built yet. Planned: lock_trials (target 4, 200 seeded trials,
-       misses printed)
+     - pullin_unit (50 seeded trials at 40 dB-Hz from 500 Hz and half a
+       tick, misses printed) fails and is a known issue: 2 of 50 declare PLL
+       lock within 400 epochs. loop_unit runs the same trials at 60 dB-Hz,
+       49 of 50 lock. Planned: lock_trials (target 4, 200 trials)
    * - R10. A phase moved anywhere at the epoch sample needs up to 6 reads per
        channel within the next round, and two channels starting together need
        12, more than the shared code SRAM port gives, so chips would run out.
@@ -168,8 +172,9 @@ plan.
      - Minor
      - Record formats fixed in the specification and a 1,024-entry record
        FIFO.
-     - Not built yet. Planned: full_load (target 1 run with stalls of up to
-       800 cycles)
+     - loop_stall (make test-long: 24 channels with AXI stalls of up to 800
+       cycles, no record lost). Planned: full_load (target 1 run with stalls
+       of up to 800 cycles)
    * - R21. Grid quantization plus search aging gave a handoff error of about
        0.71 tick, beyond the envelope that pull-in is designed for.
      - Minor

@@ -8,9 +8,9 @@ comes from that model or from an independent calculation, never from the
 design. Where the model and the RTL disagree, the specification decides which
 one is fixed.
 
-So far the sample path, the register block and the correlator path (lnt_nco,
-lnt_code_mem, lnt_corr and lnt_dump) are built, and their tests exist.
-Everything else below is planned and is marked so.
+Every unit except the acquisition engine is built, and the tests of the sample
+path, the register block, the correlator path, the loop path, measurements and
+DMA exist. Everything else below is planned and is marked so.
 
 
 Reference model
@@ -124,8 +124,9 @@ Verilator does not check.
 Unit testbenches
 ----------------
 
-Only the hardest units get a bench of their own. The code memory bench exists
-(code_mem_unit) and the others are planned.
+Only the hardest units get a bench of their own. The code memory bench
+(code_mem_unit) and the loop bench (loop_unit, pullin_unit) exist, and the
+others are planned.
 
 .. list-table::
    :header-rows: 1
@@ -144,11 +145,16 @@ Only the hardest units get a bench of their own. The code memory bench exists
        before lnt_loop, lnt_chan_seq and lnt_meas exist
    * - Acquisition bench
      - lnt_acq with a model of the code memory port, fed from the synthesizer
-   * - Loop bench
-     - lnt_disc, lnt_loop, lnt_chan_seq and the delay combiner of lnt_meas,
-       fed with model correlator outputs in closed loop. The replica state is
-       advanced from the design's own NCO words with the model's integer NCO
-       arithmetic. Thousands of epochs fit in minutes this way
+   * - Loop bench (loop_unit, pullin_unit)
+     - lnt_disc, lnt_chan_seq and lnt_loop, fed with model correlator outputs
+       in closed loop through a model NCO with the specified update timing.
+       loop_unit checks the discriminators against a double-precision
+       reference, every committed word bit for bit against the integer loop
+       reference in all modes, the sequencer states, commands, events, bit
+       sync and pilot polarity, 24 records through disc and loop within
+       10,000 cycles, and 50 pull-in trials at 60 dB-Hz. pullin_unit runs the
+       requirement's 50 trials at 40 dB-Hz from 500 Hz and half a tick, with
+       the floating-point model beside the RTL on the same noise
 
 
 Tests
@@ -251,6 +257,39 @@ counters at the end.
      - A joint-mode channel at 0 Hz apparent B1C Doppler, with the dither of
        S1 in the carrier tables
 
+Closed loop and DMA
+-------------------
+
+These tests exist. The closed-loop ones run one B1C pilot channel handed off by
+the host, replay the run in the model from the words, slews and steps of the
+dump records, and check every dump record and the latched fields of every
+measurement record bit for bit. The AXI4 memory model checks every burst rule
+of the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Checks
+   * - loop_b1c_track
+     - Handoff at 200 Hz and a quarter tick, records in memory against the
+       replay, LATE_UPDATE and the loss counters at zero
+   * - loop_b1c_lock
+     - The same run to PLL lock declared, at +200 Hz and -200 Hz (long, in
+       make test-long)
+   * - loop_stall
+     - The run with AXI stalls of up to 800 cycles, no record lost (long)
+   * - dma_resp_err
+     - A write response error stops its ring, counts and sets ERR, WPTR stays
+       before the failing record, the other ring carries on, clearing ERR
+       resumes
+   * - dma_ring_full
+     - A ring the host does not drain drops whole records and counts them
+   * - reset_core_dma
+     - A core reset with bursts in flight, no AXI valid during reset, the
+       block works after it
+
 Top-level tests, planned
 ------------------------
 
@@ -260,9 +299,6 @@ Top-level tests, planned
 
    * - Test
      - Checks
-   * - b1c_track
-     - One B1C channel from samples through PLL lock to a measurement record
-       in system memory, the first end-to-end path
    * - mode_sweep
      - One channel in each of the five modes, with dumps, symbols and
        measurement records against the model
