@@ -57,6 +57,12 @@ UNITS = {
     "lnt_chan_seq": [
         ("rtl/lnt_chan_seq*.sv", "loop_unit"),
     ],
+    "lnt_meas": [
+        ("rtl/lnt_meas*.sv", "loop_b1c_track"),
+    ],
+    "lnt_dma": [
+        ("rtl/lnt_dma*.sv", "dma_resp_err"),
+    ],
 }
 
 # Conditions are control logic, and so is an assignment to a target named
