@@ -207,6 +207,90 @@ void ordering(Bench &tb) {
   tb.max_delay = max_delay;
 }
 
+// Registers of the discriminator, loop, sequencer, measurement and DMA windows
+// are checked here directly, outside the register model of the other windows.
+void expect_register(Bench &tb, uint32_t addr, uint32_t expected, const char *what) {
+  OpPtr op = tb.start_read(addr);
+  tb.wait_op(op);
+  if (op->resp != kRespOkay || op->rdata != expected) {
+    error("%s: read 0x%05x gave 0x%08x (RRESP %u), expected 0x%08x", what, addr, op->rdata,
+          op->resp, expected);
+  }
+}
+
+void write_register(Bench &tb, uint32_t addr, uint32_t value, const char *what) {
+  OpPtr op = tb.start_write(addr, value);
+  tb.wait_op(op);
+  if (op->resp != kRespOkay) {
+    error("%s: write 0x%08x to 0x%05x gave BRESP %u, expected OKAY", what, value, addr, op->resp);
+  }
+}
+
+void check_loop_windows(Bench &tb) {
+  // Reset values
+  expect_register(tb, LNT_DISC_CN0_SCALE, 0, "DISC_CN0_SCALE");
+  expect_register(tb, LNT_DISC_LOCK_FILTER, LNT_DISC_LOCK_FILTER_RESET, "DISC_LOCK_FILTER");
+  for (unsigned p = 0; p < LNT_NUM_PROFILES; ++p) {
+    expect_register(tb, LNT_PROF_PLL_K1(p), 0, "PROF_PLL_K1");
+    expect_register(tb, LNT_PROF_DLL_K2(p), 0, "PROF_DLL_K2");
+    expect_register(tb, LNT_PROF_PULLIN_AVG(p), LNT_PROF_PULLIN_AVG_RESET, "PROF_PULLIN_AVG");
+  }
+  expect_register(tb, LNT_LOOP_F_SC, LNT_LOOP_F_SC_RESET, "LOOP_F_SC");
+  expect_register(tb, LNT_LOOP_F_TICK, LNT_LOOP_F_TICK_RESET, "LOOP_F_TICK");
+  expect_register(tb, LNT_SEQ_PLL_LOCK_THR, LNT_SEQ_PLL_LOCK_THR_RESET, "SEQ_PLL_LOCK_THR");
+  expect_register(tb, LNT_SEQ_CODE_LOCK_THR, LNT_SEQ_CODE_LOCK_THR_RESET, "SEQ_CODE_LOCK_THR");
+  expect_register(tb, LNT_SEQ_SC_LOCK_THR, LNT_SEQ_SC_LOCK_THR_RESET, "SEQ_SC_LOCK_THR");
+  expect_register(tb, LNT_SEQ_DWELL_PULLIN, LNT_SEQ_DWELL_PULLIN_RESET, "SEQ_DWELL_PULLIN");
+  expect_register(tb, LNT_SEQ_DWELL_PLL, LNT_SEQ_DWELL_PLL_RESET, "SEQ_DWELL_PLL");
+  expect_register(tb, LNT_SEQ_DWELL_SC, LNT_SEQ_DWELL_SC_RESET, "SEQ_DWELL_SC");
+  expect_register(tb, LNT_SEQ_AMBIG_EPOCHS, LNT_SEQ_AMBIG_EPOCHS_RESET, "SEQ_AMBIG_EPOCHS");
+  expect_register(tb, LNT_SEQ_FALLBACK_DWELL, LNT_SEQ_FALLBACK_DWELL_RESET, "SEQ_FALLBACK_DWELL");
+  expect_register(tb, LNT_SEQ_RETRY_LIMIT, LNT_SEQ_RETRY_LIMIT_RESET, "SEQ_RETRY_LIMIT");
+  expect_register(tb, LNT_SEQ_LOSS_COUNT, LNT_SEQ_LOSS_COUNT_RESET, "SEQ_LOSS_COUNT");
+  expect_register(tb, LNT_SEQ_EVENT_SUMMARY, 0, "SEQ_EVENT_SUMMARY");
+  for (unsigned c : {0u, 9u, LNT_NUM_CHANNELS - 1}) {
+    expect_register(tb, LNT_SEQ_CH_STATE(c), 0, "SEQ_CH_STATE");
+    expect_register(tb, LNT_SEQ_CH_EVENT_EN(c), 0, "SEQ_CH_EVENT_EN");
+  }
+  expect_register(tb, LNT_MEAS_CFG, 0, "MEAS_CFG");
+  for (unsigned r = 0; r < 2; ++r) {
+    expect_register(tb, LNT_DMA_BASE_LO(r), 0, "DMA_BASE_LO");
+    expect_register(tb, LNT_DMA_BASE_HI(r), 0, "DMA_BASE_HI");
+    expect_register(tb, LNT_DMA_SIZE(r), LNT_DMA_SIZE_RESET, "DMA_SIZE");
+    expect_register(tb, LNT_DMA_WPTR(r), 0, "DMA_WPTR");
+    expect_register(tb, LNT_DMA_RPTR(r), 0, "DMA_RPTR");
+    expect_register(tb, LNT_DMA_RING_CTRL(r), 0, "DMA_RING_CTRL");
+    expect_register(tb, LNT_DMA_RING_STATUS(r), 0, "DMA_RING_STATUS");
+    expect_register(tb, LNT_DMA_RING_THRESH(r), 0, "DMA_RING_THRESH");
+  }
+  expect_register(tb, LNT_DMA_AXI_CFG, LNT_DMA_AXI_CFG_RESET, "DMA_AXI_CFG");
+
+  // Read-write fields hold what is written
+  for (int k = 0; k < 4; ++k) {
+    const uint32_t scale = tb.rng.next_u32() & 0xFFFFu;
+    write_register(tb, LNT_DISC_CN0_SCALE, scale, "DISC_CN0_SCALE");
+    expect_register(tb, LNT_DISC_CN0_SCALE, scale, "DISC_CN0_SCALE");
+    const unsigned p = unsigned(tb.rng.below(LNT_NUM_PROFILES));
+    const uint32_t coefficient = tb.rng.next_u32() & 0xFFFFFF3Fu;
+    write_register(tb, LNT_PROF_FLL_K1(p), coefficient, "PROF_FLL_K1");
+    expect_register(tb, LNT_PROF_FLL_K1(p), coefficient, "PROF_FLL_K1");
+    const uint32_t dwell = 1 + uint32_t(tb.rng.below(0xFFFF));
+    write_register(tb, LNT_SEQ_DWELL_PULLIN, dwell, "SEQ_DWELL_PULLIN");
+    expect_register(tb, LNT_SEQ_DWELL_PULLIN, dwell, "SEQ_DWELL_PULLIN");
+    const unsigned r = unsigned(tb.rng.below(2));
+    const uint32_t base = (tb.rng.next_u32() | 0x80000000u) & ~7u;
+    write_register(tb, LNT_DMA_BASE_LO(r), base, "DMA_BASE_LO");
+    expect_register(tb, LNT_DMA_BASE_LO(r), base, "DMA_BASE_LO");
+    const uint32_t size = 16 + uint32_t(tb.rng.below(0xFFFFF0));
+    write_register(tb, LNT_DMA_SIZE(r), size, "DMA_SIZE");
+    expect_register(tb, LNT_DMA_SIZE(r), size, "DMA_SIZE");
+  }
+  write_register(tb, LNT_MEAS_CFG, 1, "MEAS_CFG");
+  expect_register(tb, LNT_MEAS_CFG, 1, "MEAS_CFG");
+  write_register(tb, LNT_MEAS_CFG, 0, "MEAS_CFG");
+  expect_register(tb, LNT_MEAS_CFG, 0, "MEAS_CFG");
+}
+
 }  // namespace
 
 LNT_TEST(axil, 1500000) {
@@ -224,6 +308,7 @@ LNT_TEST(axil, 1500000) {
     tb.expect_read(LNT_SMP_HIST_BIN(bin), 0, 0xFFFFFFFFu, "histogram bin after reset");
   }
   tb.check_irq_pin();
+  check_loop_windows(tb);
 
   // Read-write registers
   for (int k = 0; k < 8; ++k) {
