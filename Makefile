@@ -17,7 +17,11 @@ CHK_F := rtl/chk/lnt_chk.f
 TB_F := dv/lnt_tb.f
 TEST_LIST := dv/tb/tests.txt
 KNOWN_ISSUES := dv/known_issues.txt
-TESTS = $(shell sed -e 's/#.*//' $(TEST_LIST) 2>/dev/null)
+# A test marked long in the list runs in test-long instead of test. Those are
+# the closed-loop runs to PLL lock, which take tens of millions of core cycles.
+TESTS = $(shell sed -e 's/#.*//' $(TEST_LIST) 2>/dev/null | awk 'NF && $$2 != "long" { print $$1 }')
+LONG_TESTS = $(shell sed -e 's/#.*//' $(TEST_LIST) 2>/dev/null | awk '$$2 == "long" { print $$1 }')
+LONG_TEST_TIMEOUT ?= 5400
 
 # Unit testbenches: test NAME_unit lives in dv/unit/NAME/ with the file list
 # NAME.f, the top module lnt_NAME_tb and its own C++ files.
@@ -30,7 +34,8 @@ UNIT_MODEL_TESTS := loop_unit pullin_unit
 UNIT_CPP_DIR_pullin_unit := dv/unit/loop
 
 # Units whose mutants run in CI
-MUTANT_UNITS := lnt_smp_in lnt_regs lnt_code_mem lnt_nco lnt_corr lnt_dump
+MUTANT_UNITS := lnt_smp_in lnt_regs lnt_code_mem lnt_nco lnt_corr lnt_dump lnt_disc lnt_chan_seq \
+  lnt_meas lnt_dma
 MUTANT_TIMEOUT ?= 300
 
 VERILATOR := verilator
@@ -92,7 +97,7 @@ outcome = ok=0; \
   elif [ $$rc != 0 ]; then why="(exit $$rc, see $(1))"; \
   else ok=1; fi
 
-.PHONY: all lint lint-rtl lint-sim test test-results elab mutants mutants-draw \
+.PHONY: all lint lint-rtl lint-sim test test-long test-results elab mutants mutants-draw mutants-prove \
   dpi-lib model-tests sim-elab unit-elab sim-one tool-names tool-versions clean FORCE
 
 all: lint test elab
@@ -120,6 +125,18 @@ test:
 	@awk '$$1 == "PASS" { p++ } $$1 == "FAIL" { f++ } $$1 == "KNOWN" { k++ } \
 	  END { if (k) print k " known"; print p + 0 " passed, " f + 0 " failed"; exit (f > 0) }' \
 	  $(TEST_RESULTS)
+
+# The long tests, in both simulators
+LONG_RESULTS = $(LONG_TESTS:%=$(BUILD)/test/sim/%.result) $(LONG_TESTS:%=$(BUILD)/test/verilator/%.result)
+
+test-long:
+	@rm -rf $(BUILD)/test
+	@$(MAKE) --no-print-directory -j $(JOBS) TEST_TIMEOUT=$(LONG_TEST_TIMEOUT) $(VL_DIR)/build.ok $(LONG_RESULTS)
+	@echo
+	@cat $(LONG_RESULTS)
+	@awk '$$1 == "PASS" { p++ } $$1 == "FAIL" { f++ } $$1 == "KNOWN" { k++ } \
+	  END { if (k) print k " known"; print p + 0 " passed, " f + 0 " failed"; exit (f > 0) }' \
+	  $(LONG_RESULTS)
 
 # The Verilator build is the longest step, so it is started first.
 test-results: $(VL_DIR)/build.ok $(UNIT_TESTS:%=$(BUILD)/unit/%/verilator/build.ok) $(TEST_RESULTS)
@@ -284,6 +301,10 @@ mutants:
 
 mutants-draw:
 	$(PYTHON) dv/mutants/draw.py --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants-draw
+
+# Equivalence proofs behind the waivers that start with "Proved equivalent"
+mutants-prove:
+	$(PYTHON) dv/mutants/prove.py --waived --build $(BUILD)/prove
 
 # One test on the simulator, as the mutant runs use it
 

@@ -20,8 +20,12 @@ HEADER = """\
 # table only when its line is gone from the RTL or the mutant does not build.
 # The old and new columns hold the whole line without its indentation. The
 # waiver column is empty, or it gives the reason why a surviving mutant is
-# accepted (at most two waivers in the table).
+# accepted. A waiver that starts with "Proved equivalent" names the formal
+# proof that dv/mutants/prove.py repeats, and at most two other waivers are
+# allowed.
 """
+
+PROVED = "Proved equivalent"
 
 
 def read_table():
@@ -37,6 +41,11 @@ def read_table():
         fields += [""] * (len(COLUMNS) - len(fields))
         rows.append(dict(zip(COLUMNS, fields)))
     return rows
+
+
+def proved(row):
+    """True when the row's waiver rests on an equivalence proof."""
+    return row["waiver"].startswith(PROVED)
 
 
 def append_rows(rows):

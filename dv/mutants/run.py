@@ -72,6 +72,8 @@ def run_mutant(row, build, timeout, library):
     if outcome == "fail":
         return "killed" + moved
     if outcome == "pass":
+        if tree.proved(row):
+            return "proved" + moved
         return ("waived" if row["waiver"] else "survived") + moved
     return outcome + moved
 
@@ -92,7 +94,7 @@ def main():
     problems = []
     if not rows:
         problems.append(f"no mutant rows for {' '.join(units)} in {tree.TABLE.name}")
-    waivers = [row["id"] for row in all_rows if row["waiver"]]
+    waivers = [row["id"] for row in all_rows if row["waiver"] and not tree.proved(row)]
     if len(waivers) > tree.MAX_WAIVERS:
         problems.append(f"{len(waivers)} waivers ({' '.join(waivers)}), at most {tree.MAX_WAIVERS}")
 
@@ -133,11 +135,12 @@ def main():
     print(f"{'id':5} {'unit':12} {'kind':8} {'fault':18} {'test':18} result")
     for row, outcome in zip(rows, outcomes):
         print(f"{row['id']:5} {row['unit']:12} {row['kind']:8} {row['fault']:18} {row['test']:18} {outcome}")
-        if outcome.startswith("waived"):
+        if outcome.startswith(("waived", "proved")):
             print(f"      waiver: {row['waiver']}")
-    good = sum(1 for outcome in outcomes if outcome.startswith(("killed", "waived")))
+    accepted = ("killed", "waived", "proved")
+    good = sum(1 for outcome in outcomes if outcome.startswith(accepted))
     for row, outcome in zip(rows, outcomes):
-        if not outcome.startswith(("killed", "waived")):
+        if not outcome.startswith(accepted):
             problems.append(f"{row['id']} {row['file']}:{row['line']} {outcome}")
     for problem in problems:
         print("mutants: " + problem)
