@@ -2328,6 +2328,9 @@ T0 = 1 ms, using the standard designs:
    * - PLL, third order
      - w = B/0.7845. K1 = 2.4 w, K2 = 1.1 w^2 T0, K3 = w^3 T0^2
      - 107.3741824
+   * - PLL, second order (pull-in)
+     - w = B/0.53. K1 = 1.414 w, K2 = w^2 T0, K3 = 0
+     - 107.3741824
    * - FLL, second order
      - w = B/0.53. K1 = 2000 x 1.414 w T0, K2 = 2000 x w^2 T0^2
      - 107.3741824
@@ -2337,6 +2340,8 @@ T0 = 1 ms, using the standard designs:
    * - Subcarrier, second order
      - w = B/0.53. K1 = 1.414 w, K2 = w^2 T0
      - 107.3741824
+
+A first-order FLL uses K1 of the second-order design and K2 = 0.
 
 The register holds ``M = round(K U 2^S)`` with S chosen as large as keeps M
 within 24 signed bits. U converts Hz (or ticks per second) per unit of error
