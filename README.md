@@ -109,6 +109,7 @@ a harness so far, and it misses (below).
 | Target 4 is not met by the specified loops: from 500 Hz and half a tick at 40 dB-Hz only 2 of 50 trials declare PLL lock within 400 epochs (`pullin_unit`, listed in `dv/known_issues.txt`; the floating-point loop model gets 1 of 50). At 60 dB-Hz 49 of 50 lock (`loop_unit`) | the FLL from half-epoch prompt sums is too noisy at 40 dB-Hz to bring the frequency within the PLL's reach in time, and a half-tick code error costs the pilot prompt 12 dB until the code correction. A model study reached 94% with an FLL over early, prompt and late, a one-epoch FLL discriminator and a two-phase pull-in; that is a change of lnt_dump, lnt_disc, lnt_chan_seq and lnt_loop still to be made |
 | The mutants of `lnt_loop` (M021, M022) do not run in CI | M022, on the subcarrier input of `lnt_loop`, survives because no state closes the subcarrier branch yet; it needs a test once the subcarrier states exist, and the table allows no further waiver |
 | The model-checking stage of `dv/mutants/prove.py` (k-induction and PDR from reset, for points the equivalence passes leave open) has never run on a row | M020 and M024 were proved without it, and M010 stays waived by inspection because its proof did not finish in 50 minutes |
+| A CI run from a clean clone takes about 18 minutes on 8 cores, over the 10-minute aim, and will take longer on 2 cores | the top-level tests of the correlator path, the closed loop and DMA run millions of core cycles each in both simulators, and Verilator runs this design at about 10,000 to 13,000 core cycles per second |
 | The formal proof of the slot scheduler's exactly-once delivery is not run | the property exists as SVA in the `lnt_nco` checker only |
 | Line and branch coverage is not measured | the coverage target comes once every unit runs at the top level |
 | Residual carrier-table bias at 0 Hz apparent Doppler of up to about 0.03 cycle | the model shows that the specified dither only interpolates between neighbouring table entries |
