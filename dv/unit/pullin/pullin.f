@@ -1,46 +1,2 @@
-rtl/lnt_pkg.sv
-rtl/lnt_nco_pkg.sv
-rtl/lnt_disc_pkg.sv
-rtl/lnt_loop_pkg.sv
-rtl/lnt_chan_seq_pkg.sv
-rtl/lnt_reg_if.sv
-rtl/lnt_cfg_if.sv
-rtl/lnt_event_if.sv
-rtl/lnt_intg_if.sv
-rtl/lnt_disc_if.sv
-rtl/lnt_loop_req_if.sv
-rtl/lnt_shadow_if.sv
-rtl/lnt_start_if.sv
-rtl/lnt_seqctl_if.sv
-rtl/lnt_chanctl_if.sv
-rtl/lnt_chstat_if.sv
-rtl/lnt_phase_wr_if.sv
-rtl/lnt_phase_if.sv
-rtl/lnt_ram_1r1w.sv
-rtl/lnt_corr_fifo.sv
-rtl/lnt_disc_regs.sv
-rtl/lnt_disc_cordic.sv
-rtl/lnt_disc_add.sv
-rtl/lnt_disc_power.sv
-rtl/lnt_disc_log.sv
-rtl/lnt_disc_lock.sv
-rtl/lnt_disc.sv
-rtl/lnt_chan_seq_regs.sv
-rtl/lnt_chan_seq_pipe.sv
-rtl/lnt_chan_seq_ctrl.sv
-rtl/lnt_chan_seq.sv
-rtl/lnt_loop_regs.sv
-rtl/lnt_loop_rom.sv
-rtl/lnt_loop_mac.sv
-rtl/lnt_loop_seq.sv
-rtl/lnt_loop_commit.sv
-rtl/lnt_loop.sv
-rtl/chk/lnt_reg_if_chk.sv
-rtl/chk/lnt_disc_chk.sv
-rtl/chk/lnt_chan_seq_chk.sv
-rtl/chk/lnt_loop_chk.sv
-rtl/chk/lnt_bind_disc.sv
-rtl/chk/lnt_bind_chan_seq.sv
-rtl/chk/lnt_bind_loop.sv
-dv/unit/loop/lnt_loop_tb.sv
+-f dv/unit/loop/loop.f
 dv/unit/pullin/lnt_pullin_tb.sv
