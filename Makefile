@@ -19,7 +19,12 @@ TEST_LIST := dv/tb/tests.txt
 KNOWN_ISSUES := dv/known_issues.txt
 # A test marked long in the list runs in test-long instead of test. Those are
 # the closed-loop runs to PLL lock, which take tens of millions of core cycles.
+# A test marked one runs in the simulator only in test, and in Verilator too
+# in test-full: those run a million core cycles or more, which Verilator takes
+# minutes for.
 TESTS = $(shell sed -e 's/#.*//' $(TEST_LIST) 2>/dev/null | awk 'NF && $$2 != "long" { print $$1 }')
+ONE_SIM_TESTS = $(shell sed -e 's/#.*//' $(TEST_LIST) 2>/dev/null | awk '$$2 == "one" { print $$1 }')
+BOTH_SIM_TESTS = $(if $(FULL),$(TESTS),$(filter-out $(ONE_SIM_TESTS),$(TESTS)))
 LONG_TESTS = $(shell sed -e 's/#.*//' $(TEST_LIST) 2>/dev/null | awk '$$2 == "long" { print $$1 }')
 LONG_TEST_TIMEOUT ?= 5400
 
@@ -74,7 +79,7 @@ VL_FLAGS := --binary --timing --assert --x-initial unique --timescale $(TIMESCAL
 TEST_RESULTS = $(if $(MODEL_TESTS),$(MODEL_TESTS:dv/model/%.cpp=$(BUILD)/test/model/%.result),\
   $(BUILD)/test/model/none.result) \
   $(if $(strip $(TESTS)),$(TESTS:%=$(BUILD)/test/sim/%.result) \
-  $(TESTS:%=$(BUILD)/test/verilator/%.result),$(BUILD)/test/list.result) \
+  $(BOTH_SIM_TESTS:%=$(BUILD)/test/verilator/%.result),$(BUILD)/test/list.result) \
   $(UNIT_TESTS:%=$(BUILD)/test/unit-sim/%.result) $(UNIT_TESTS:%=$(BUILD)/test/unit-verilator/%.result)
 
 # The testbench prints this line at the end of a passing test
@@ -97,7 +102,7 @@ outcome = ok=0; \
   elif [ $$rc != 0 ]; then why="(exit $$rc, see $(1))"; \
   else ok=1; fi
 
-.PHONY: all lint lint-rtl lint-sim test test-long test-results elab mutants mutants-draw mutants-prove \
+.PHONY: all lint lint-rtl lint-sim test test-full test-long test-results elab mutants mutants-draw mutants-prove \
   dpi-lib model-tests sim-elab unit-elab sim-one tool-names tool-versions clean FORCE
 
 all: lint test elab
@@ -125,6 +130,10 @@ test:
 	@awk '$$1 == "PASS" { p++ } $$1 == "FAIL" { f++ } $$1 == "KNOWN" { k++ } \
 	  END { if (k) print k " known"; print p + 0 " passed, " f + 0 " failed"; exit (f > 0) }' \
 	  $(TEST_RESULTS)
+
+# Every test of make test, each in both simulators
+test-full:
+	@$(MAKE) --no-print-directory FULL=1 test
 
 # The long tests, in both simulators
 LONG_RESULTS = $(LONG_TESTS:%=$(BUILD)/test/sim/%.result) $(LONG_TESTS:%=$(BUILD)/test/verilator/%.result)
