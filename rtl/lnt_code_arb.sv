@@ -1,9 +1,11 @@
 // Code SRAM and its one port. Refills, acquisition reads and host accesses
 // share the port with fixed priority in that order, except that a host access
-// that has waited HOST_WAIT_LIMIT cycles for acquisition reads goes ahead of
-// them once. The winner of a cycle is registered into the SRAM inputs, and
-// its read data comes back two cycles after the grant, routed by the owner
-// kept beside the access.
+// that has waited HOST_WAIT_LIMIT cycles becomes urgent: it goes ahead of
+// acquisition reads, and the refill picker holds until the refill reads
+// already picked have passed, so the host is granted within three more
+// cycles. The winner of a cycle is registered into the SRAM inputs, and its
+// read data comes back two cycles after the grant, routed by the owner kept
+// beside the access.
 module lnt_code_arb
   import lnt_pkg::*;
   import lnt_code_pkg::*;
@@ -23,6 +25,7 @@ module lnt_code_arb
            lnt_chip_req_if.sink                                         acq_port,
     input  logic                [NUM_CODE_ENTRIES-1:0][CODE_ADDR_W-1:0] code_base,
     output logic                                                        acq_busy,
+    output logic                                                        fill_hold,
 
     // Host accesses
     input  logic                   host_valid,
@@ -57,13 +60,15 @@ module lnt_code_arb
   assign host_grant = rst_n && host_valid && !fill_read_valid &&
       (host_urgent || !acq_port.req_valid);
 
-  // Cycles the waiting host access has given to acquisition reads
+  assign fill_hold = host_urgent;
+
+  // Cycles the host access has waited
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       host_wait_q <= '0;
     end else if (!host_valid || host_grant) begin
       host_wait_q <= '0;
-    end else if (acq_grant) begin
+    end else if (!host_urgent) begin
       host_wait_q <= host_wait_q + 1'b1;
     end
   end

@@ -2,7 +2,7 @@
 // code and half first, and turns it into a code SRAM read. Fixed priority is
 // enough, because a served half cannot ask again before its channel has moved
 // on by a block, which takes hundreds of cycles even at four times the nominal
-// code rate.
+// code rate. While hold is set nothing is picked, and the pending halves wait.
 module lnt_code_fill
   import lnt_pkg::*;
   import lnt_code_pkg::*;
@@ -13,6 +13,9 @@ module lnt_code_fill
     input logic [NUM_ENGINES-1:0][NUM_SLOTS-1:0][NUM_CODES-1:0][NUM_HALVES-1:0] pending,
     input logic [NUM_ENGINES-1:0][NUM_SLOTS-1:0][NUM_CODES-1:0][NUM_HALVES-1:0][BUFFER_TAG_W-1:0] wanted,
     input logic [NUM_CHANNELS-1:0][NUM_CODES-1:0][CODE_ADDR_W-1:0] chan_base,
+
+    // A host access has waited its limit: pick nothing until it is through
+    input logic hold,
 
     output logic      [NUM_ENGINES-1:0] issue_valid,
     output half_ref_t                   issue_ref,
@@ -52,7 +55,7 @@ module lnt_code_fill
       engine_has[e] = |slot_has[e];
     end
 
-    pick_found  = |engine_has;
+    pick_found  = |engine_has && !hold;
     pick_engine = '0;
     for (int unsigned i = 1; i <= NUM_ENGINES; i++) begin
       if (engine_has[NUM_ENGINES-i]) begin

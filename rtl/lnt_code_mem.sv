@@ -56,6 +56,7 @@ module lnt_code_mem
 
   // Host SRAM accesses
   logic acq_busy;
+  logic fill_hold;
   logic host_code_valid;
   logic host_code_write;
   logic [CODE_ADDR_W-1:0] host_code_addr;
@@ -159,6 +160,7 @@ module lnt_code_mem
       .pending    (pending),
       .wanted     (wanted),
       .chan_base  (chan_base),
+      .hold       (fill_hold),
       .issue_valid(issue_valid),
       .issue_ref  (issue_ref),
       .read_valid (fill_read_valid),
@@ -178,6 +180,7 @@ module lnt_code_mem
       .acq_port       (acq_port),
       .code_base      (code_base),
       .acq_busy       (acq_busy),
+      .fill_hold      (fill_hold),
       .host_valid     (host_code_valid),
       .host_write     (host_code_write),
       .host_addr      (host_code_addr),

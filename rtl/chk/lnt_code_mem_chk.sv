@@ -45,6 +45,7 @@ module lnt_code_mem_chk
   logic [HOST_WAIT_W-1:0] host_code_lost_q;
   logic [HOST_WAIT_W-1:0] host_sec_lost_q;
   logic host_code_due;
+  logic [HOST_WAIT_W+1:0] host_code_wait_q;
   logic host_sec_due;
   logic acked_q;
   logic [CHAN_W-1:0] acked_channel_q;
@@ -70,7 +71,19 @@ module lnt_code_mem_chk
     end
   end
 
-  // Reads that went ahead of the waiting host access
+  // Cycles the host code access has waited, in all
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      host_code_wait_q <= '0;
+    end else if (!host_code_valid || host_code_grant) begin
+      host_code_wait_q <= '0;
+    end else if (host_code_wait_q != '1) begin
+      host_code_wait_q <= host_code_wait_q + 1'b1;
+    end
+  end
+
+  // Cycles of the waiting host code access, and secondary reads that went
+  // ahead of the waiting host secondary access
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       host_code_lost_q <= '0;
@@ -78,7 +91,7 @@ module lnt_code_mem_chk
     end else begin
       if (!host_code_valid || host_code_grant) begin
         host_code_lost_q <= '0;
-      end else if (acq_take) begin
+      end else if (!host_code_due) begin
         host_code_lost_q <= host_code_lost_q + 1'b1;
       end
       if (!host_sec_valid || host_sec_grant) begin
@@ -158,8 +171,8 @@ module lnt_code_mem_chk
   assert property (##1 chip_underrun == $past(out_underrun_count));
 
   // Code SRAM port: one access per cycle, refills first, then acquisition, then
-  // the host, which goes ahead of acquisition once it has let HOST_WAIT_LIMIT
-  // reads pass
+  // the host, which goes ahead of acquisition once it has waited
+  // HOST_WAIT_LIMIT cycles and is granted at most three cycles later
   a_one_access :
   assert property ($onehot0({fill_read_valid, acq_take, host_code_grant}));
 
@@ -171,6 +184,9 @@ module lnt_code_mem_chk
 
   a_host_wait_bounded :
   assert property (host_code_lost_q <= HOST_WAIT_W'(HOST_WAIT_LIMIT));
+
+  a_host_code_granted_in_time :
+  assert property (host_code_wait_q <= (HOST_WAIT_W + 2)'(HOST_WAIT_LIMIT + 3));
 
   a_acq_not_held :
   assert property (!fill_read_valid && !host_code_due |-> acq_ready);
