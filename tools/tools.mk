@@ -39,3 +39,17 @@ synth_lint_clean = python3 -c 'import json, sys; r = json.load(open(sys.argv[1])
   print("synthesis lint:", r["end"], r["counts"]["errors"], "errors", r["counts"]["warnings"], "warnings"); \
   [print("  " + x["code"] + " " + x["detail"]) for x in r["reasons"]]; \
   sys.exit(0 if r["end"] == "pass" and r["exit_code"] == 0 else 1)' $(1)
+
+# Full-size synthesis by tools/synth.tcl, with the settings of syn/syn.mk.
+# The run record, the netlist and the reports go to OUT_DIR.
+#   $(call synth_run,TOP,FILE_LISTS,OUT_DIR)
+synth_run = gatesyn --run-record $(3)/record.json tools/synth.tcl top=$(1) out=$(3) \
+  sdc=$(SYNTH_SDC) threads=$(SYNTH_THREADS) memory_limit=$(SYNTH_MEMORY_LIMIT) \
+  "defines=$(SYNTH_DEFINES)" "lists=$(2)" "libs=$(SYNTH_LIBS)" "lefs=$(SYNTH_LEFS)" \
+  "dont_use=$(SYNTH_DONT_USE)"
+
+# Summary of the synthesis reports. It fails on a failed run and on a
+# missing or unparsed report.
+#   $(call synth_summary,OUT_DIR,EXIT_CODE,TOP)
+synth_summary = python3 -B tools/synth_summary.py $(1) --exit-code $(2) --top $(3) \
+  --flop-limit $(SYNTH_FLOP_LIMIT)

@@ -1,0 +1,179 @@
+#!/usr/bin/env python3
+"""Summary of a make synth run from the reports of tools/synth.tcl."""
+
+import argparse
+import collections
+import json
+import re
+import sys
+from pathlib import Path
+
+ENDPOINT = re.compile(r"Endpoint (\S+), slack (\S+), from (\S+)$")
+MEMORY = re.compile(r"(\S+) (\S+): (\d+) x (\d+) = (\d+) bits, .*$")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_lines(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path.name}")
+    return [line.rstrip("\n") for line in path.read_text().splitlines()]
+
+
+def body(lines):
+    """Lines without the version stamp and blank lines."""
+    return [line for line in lines if line.strip() and not line.startswith("# generated-by:")]
+
+
+def read_figures(folder):
+    figures = {"macro": []}
+    for line in body(read_lines(folder / "figures.txt")):
+        words = line.split()
+        if words[0] == "macro" and len(words) == 4:
+            figures["macro"].append((words[1], int(words[2]), float(words[3])))
+        elif words[0] == "clocks":
+            figures["clocks"] = words[1:]
+        elif len(words) == 2:
+            figures[words[0]] = float(words[1])
+        else:
+            raise ReportError(f"figures.txt: unparsed line: {line}")
+    for name in ("clocks", "cells", "registers", "macros", "worst_slack", "total_negative_slack"):
+        if name not in figures:
+            raise ReportError(f"figures.txt: no {name}")
+    return figures
+
+
+def read_area(folder):
+    lines = body(read_lines(folder / "area.txt"))
+    if len(lines) != 1 or not re.fullmatch(r"area \S+", lines[0]):
+        raise ReportError("area.txt: unparsed")
+    return float(lines[0].split()[1])
+
+
+def read_endpoints(path):
+    """Endpoints as (slack, start, end), worst first."""
+    endpoints = []
+    for line in body(read_lines(path)):
+        match = ENDPOINT.match(line)
+        if not match:
+            raise ReportError(f"{path.name}: unparsed line: {line}")
+        endpoints.append((float(match.group(2)), match.group(3), match.group(1)))
+    return endpoints
+
+
+def read_memories(folder):
+    memories = []
+    for line in body(read_lines(folder / "memories.txt")):
+        match = MEMORY.match(line)
+        if not match:
+            raise ReportError(f"memories.txt: unparsed line: {line}")
+        memories.append((match.group(2), int(match.group(3)), int(match.group(4)), int(match.group(5))))
+    return memories
+
+
+def register_name(pin):
+    """Register of a pin name, without the bit, the cell tag and the pin."""
+    name = pin.rsplit("/", 1)[0] if "/" in pin else pin
+    name = re.sub(r"\$.*$", "", name)
+    return re.sub(r"(\[\d+\])+$", "", name)
+
+
+def path_groups(endpoints):
+    """Paths grouped by start and end register, worst first."""
+    groups = collections.OrderedDict()
+    for slack, start, end in endpoints:
+        key = (register_name(start), register_name(end))
+        if key not in groups:
+            groups[key] = [slack, 0, 0]
+        groups[key][1] += 1
+        if slack < 0:
+            groups[key][2] += 1
+    return groups
+
+
+def summarize(folder, exit_code, top, flop_limit, group_count):
+    lines = []
+    record_path = folder / "record.json"
+    if not record_path.is_file():
+        raise ReportError("no run record")
+    record = json.loads(record_path.read_text())
+    if record.get("exit_code") != exit_code:
+        raise ReportError(f"run record says exit {record.get('exit_code')}, the run gave {exit_code}")
+    if record.get("end") != "pass" or exit_code != 0:
+        raise ReportError(f"synthesis ended {record.get('end')} with exit {exit_code}")
+    volatile = record.get("volatile", {})
+
+    figures = read_figures(folder)
+    area = read_area(folder)
+    memories = read_memories(folder)
+    macro_area = sum(area_sum for _, _, area_sum in figures["macro"])
+
+    lines.append(f"Synthesis of {top}")
+    lines.append(f"cells          {int(figures['cells'])}, of them {int(figures['registers'])} registers "
+                 f"and {int(figures['macros'])} macros")
+    for kind, count, area_sum in figures["macro"]:
+        lines.append(f"macros         {count} x {kind}, {area_sum:.1f} um2")
+    lines.append(f"area           {area:.1f} um2, standard cells {area - macro_area:.1f} um2")
+
+    # Slack by clock
+    for clock in figures["clocks"]:
+        worst = read_endpoints(folder / f"worst_{clock}.txt")
+        internal = read_endpoints(folder / f"internal_{clock}_end.txt")
+        if not worst:
+            raise ReportError(f"worst_{clock}.txt: no timed path")
+        failing = sum(1 for slack, _, _ in internal if slack < 0)
+        more = "+" if failing == len(internal) and failing > 0 else ""
+        lines.append(f"worst slack    {clock} {worst[0][0]:.1f} ps (all paths to it), "
+                     f"{internal[0][0]:.1f} ps within it, {failing}{more} failing endpoints within it"
+                     if internal else
+                     f"worst slack    {clock} {worst[0][0]:.1f} ps (all paths to it), no path within it")
+    inputs = read_endpoints(folder / "inputs_end.txt")
+    outputs = read_endpoints(folder / "outputs_end.txt")
+    if inputs:
+        lines.append(f"ports          worst from an input {inputs[0][0]:.1f} ps ({inputs[0][1]})")
+    if outputs:
+        lines.append(f"ports          worst to an output {outputs[0][0]:.1f} ps ({outputs[0][2]})")
+    lines.append(f"total negative slack {figures['total_negative_slack']:.1f} ps")
+    lines.append(f"layout estimate: {record.get('native', '')}")
+    if volatile:
+        lines.append(f"run time       {volatile.get('wall_s', 0):.0f} s wall, {volatile.get('cpu_s', 0):.0f} s CPU, "
+                     f"peak memory {volatile.get('peak_rss_mb', 0)} MB")
+
+    # Arrays left in flops over the limit
+    large = [memory for memory in memories if memory[3] > flop_limit]
+    lines.append(f"arrays in flops over {flop_limit} bits: {len(large)}")
+    for name, depth, width, bits in large:
+        lines.append(f"  {name}: {depth} x {width} = {bits} bits")
+
+    # Worst path groups of each clock
+    for clock in figures["clocks"]:
+        internal = read_endpoints(folder / f"internal_{clock}_end.txt")
+        groups = path_groups(internal)
+        lines.append(f"worst path groups within {clock} (slack ps, endpoints failing/listed, start -> end):")
+        for (start, end), (slack, count, failing) in list(groups.items())[:group_count]:
+            lines.append(f"  {slack:9.1f} {failing:5d}/{count:<5d} {start} -> {end}")
+    return lines
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("folder", type=Path)
+    parser.add_argument("--exit-code", type=int, required=True)
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--flop-limit", type=int, required=True)
+    parser.add_argument("--groups", type=int, default=10)
+    args = parser.parse_args()
+    try:
+        lines = summarize(args.folder, args.exit_code, args.top, args.flop_limit, args.groups)
+    except (ReportError, ValueError, KeyError, json.JSONDecodeError) as error:
+        print(f"FAIL  synth: {error}")
+        return 1
+    (args.folder / "summary.txt").write_text("\n".join(lines) + "\n")
+    print("\n".join(lines))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
