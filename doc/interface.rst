@@ -757,7 +757,8 @@ block are unmapped.
      - CH_PROFILE
      - RW
      - 0
-     - Loop profiles: ``[2:0]`` PULLIN, ``[6:4]`` LOCK, ``[10:8]`` COHERENT.
+     - Loop profiles: ``[2:0]`` PULLIN, ``[6:4]`` LOCK, ``[10:8]`` COHERENT,
+       ``[14:12]`` FREQ (the frequency-pull phase at the start of PULL_IN).
    * - 0x02010 + 0x20c
      - CH_TAG
      - RW
@@ -954,8 +955,11 @@ block, and 0x06200 to 0x063FF, are unmapped.
    * - 0x06024 + 0x40p
      - PROF_PULLIN_AVG(p)
      - RW
-     - 0x00000004
-     - ``[2:0]`` LOG2, the pull-in code correction averages 2^LOG2 epochs.
+     - 0x00001004
+     - ``[2:0]`` LOG2, each pull-in code correction averages 2^LOG2 epochs.
+       ``[8]`` FLL_LONG, the profile's FLL takes e_fl instead of e_f.
+       ``[13:12]`` ROUNDS, the number of pull-in code corrections, 1 to 3
+       (0 refused).
    * - 0x06400
      - LOOP_F_SC
      - RW
@@ -971,6 +975,14 @@ A coefficient register holds a signed mantissa M in ``[31:8]`` and a shift S in
 ``[5:0]``. It is applied to an error x as ``(M * x) >>> S``. The loop reads
 profiles and the two constants at each update, so a write applies from the
 next update that uses it.
+
+A coefficient register takes any M and S. A single coefficient does not show
+the loop order, and a DLL coefficient also carries the spacing factor g of the
+channels that use the profile, so no register can tell whether its value
+belongs to the bandwidth ranges of `Loop filters`_. Firmware keeps the
+coefficients within those ranges, and the loops are specified only there.
+Only the PULLIN profile's LOG2 and ROUNDS are used (`Pull-in code
+correction`_), while FLL_LONG acts in every profile.
 
 Channel sequencer registers
 ---------------------------
@@ -1039,6 +1051,13 @@ Channel c has a block at 0x07100 + 0x10 c.
      - RW
      - 20
      - ``[15:0]`` epochs below a threshold that declare a loss, 1 to 65,535.
+   * - 0x07028
+     - SEQ_DWELL_FLL
+     - RW
+     - 0
+     - ``[15:0]`` epochs of the frequency-pull phase at the start of PULL_IN,
+       0 to 65,535. 0 gives no phase, and a value of SEQ_DWELL_PULLIN or
+       more makes all of PULL_IN the phase.
    * - 0x07040
      - SEQ_EVENT_SUMMARY
      - RO
@@ -1066,7 +1085,7 @@ Channel c has a block at 0x07100 + 0x10 c.
      - 0
      - ``[7:0]`` enables of the event bits.
 
-A dwell, a count or an ACQ limit of 0 is refused.
+A dwell other than SEQ_DWELL_FLL, a count or an ACQ limit of 0 is refused.
 
 .. list-table:: SEQ_CH_STATE fields
    :header-rows: 1
@@ -1108,7 +1127,8 @@ A dwell, a count or an ACQ limit of 0 is refused.
      - Subcarrier retries made since the start.
    * - ``[19:16]``
      - ACQ_TRIES
-     - Searches made for the present request.
+     - Failed search attempts of the present request. Cleared by a new
+       request and by a start, and kept in IDLE after ACQ_FAIL.
 
 .. list-table:: SEQ_CH_EVENT bits
    :header-rows: 1
@@ -1210,6 +1230,7 @@ Acquisition registers
      - RW
      - 0x00000001
      - ``[7:0]`` BINS, 1 to 255. ``[9:8]`` COH, coherent block of COH + 1 ms.
+       A write with BINS = 0 is refused.
    * - 0x09014
      - ACQ_RATIO
      - RW
@@ -1229,7 +1250,8 @@ Acquisition registers
      - ACQ_STATUS
      - RO
      - 0
-     - ``[2:0]`` QUEUED, requests in the queue. ``[3]`` BUSY, a search runs.
+     - ``[2:0]`` QUEUED, requests waiting in the queue. A running search is not
+       counted. ``[3]`` BUSY, a search runs.
        ``[6:4]`` RESULTS, unread host results. ``[10:8]`` HOST, host
        requests queued, running or unread.
    * - 0x09040
@@ -1351,7 +1373,7 @@ NCO registers
 -------------
 
 Channel c has a block at 0x10000 + 0x100 c. The staging registers hold the
-context of the next start, the shadow registers hold host updates until a
+context of the next host start, the shadow registers hold host updates until a
 commit, and the live registers show the running context. Offsets 0x30 to 0x3C,
 0x58, 0x60 to 0x7C and 0xA8 to 0xFC of a block are unmapped.
 
@@ -1572,7 +1594,11 @@ Host access and prefetch
 Each channel has a 32-chip prefetch buffer per code (B1I, pilot, data) that is
 refilled from the code SRAM ahead of the prompt. The SRAM has one port shared
 by prefetch refills, acquisition reads and host accesses, with fixed priority
-in that order. Host reads and writes of code words are executed in the order
+in that order, until a host access has waited 8 cycles. It then goes ahead of
+acquisition reads, and no new refill read is started until it has been
+granted, which takes at most 3 more cycles. A refill delayed so is still far
+ahead of its chips, and a host access keeps within the 64-cycle limit of
+`AXI4-Lite rules`_ even while all 24 channels restart at once. Host reads and writes of code words are executed in the order
 of the AXI4-Lite accesses, and a read returns the last value written.
 
 A host write to a code that a channel is using is allowed. Chips already in
@@ -1726,12 +1752,13 @@ bits of the phase plus a dither shared by the two NCOs of the channel:
 
 ::
 
-   k_C = ((Phi_C[31:0] + D * 2^11) mod 2^32) >> 27
-   k_I = ((Phi_I[31:0] + D * 2^11) mod 2^32) >> 27
+   k_C = ((Phi_C[31:0] + D * 2^12) mod 2^32) >> 27
+   k_I = ((Phi_I[31:0] + D * 2^12) mod 2^32) >> 27
    y   = x * (COS[k] - j SIN[k])  =  (x_I COS[k] + x_Q SIN[k]) + j (x_Q COS[k] - x_I SIN[k])
 
-with ``COS[k] = round(3 cos(2 pi (k + 1/2) / 32))`` and ``SIN[k] = round(3
-sin(2 pi (k + 1/2) / 32))``:
+with the entries below. Each quarter of the table is the one before it turned
+by a quarter cycle (``COS[k + 8] = -SIN[k]`` and ``SIN[k + 8] = COS[k]``), and
+the first quarter is symmetric about 45 degrees (``COS[7 - k] = SIN[k]``).
 
 .. list-table::
    :header-rows: 1
@@ -1741,26 +1768,40 @@ sin(2 pi (k + 1/2) / 32))``:
      - COS[k]
      - SIN[k]
    * - 0-7
-     - 3, 3, 3, 2, 2, 1, 1, 0
-     - 0, 1, 1, 2, 2, 3, 3, 3
+     - 3, 2, 3, 3, 3, 1, 1, 0
+     - 0, 1, 1, 3, 3, 3, 2, 3
    * - 8-15
-     - 0, -1, -1, -2, -2, -3, -3, -3
-     - 3, 3, 3, 2, 2, 1, 1, 0
+     - 0, -1, -1, -3, -3, -3, -2, -3
+     - 3, 2, 3, 3, 3, 1, 1, 0
    * - 16-23
-     - -3, -3, -3, -2, -2, -1, -1, 0
-     - 0, -1, -1, -2, -2, -3, -3, -3
+     - -3, -2, -3, -3, -3, -1, -1, 0
+     - 0, -1, -1, -3, -3, -3, -2, -3
    * - 24-31
-     - 0, 1, 1, 2, 2, 3, 3, 3
-     - -3, -3, -3, -2, -2, -1, -1, 0
+     - 0, 1, 1, 3, 3, 3, 2, 3
+     - -3, -2, -3, -3, -3, -1, -1, 0
 
-The dither spreads the table's phase error over one table step (2^27). Without
-it, a carrier parked near 0 Hz apparent Doppler can settle up to 1/16 cycle off,
-because the 8-phase equivalent of the table pulls the loop to a table edge. With
-it, the model still shows a residual bias of up to about 0.03 cycle, because
-the three-level values only interpolate between neighbouring entries. The
-dither also rotates every wipe-off by half a table step (1/64 cycle) on
-average. That rotation is common to both carriers, so it cancels in the
-subcarrier delay and only offsets the absolute carrier phases. D
+The dither spans two table steps (2^28). A carrier parked near 0 Hz apparent
+Doppler therefore reads two neighbouring entries in turn, and the PLL settles
+where their mean lies on the signal. The entries are chosen for those pair
+means rather than one by one: the sum of entries k and k + 1 lies within 0.7
+degree of the angle 2 pi (k + 1) / 32. For example, entries 0 and 1 sum to
+5 + 1j, at 11.3 degrees against 11.25, which is why entries 1 and 2 are out of
+angular order. The mean wipe-off of a parked carrier then follows the carrier
+phase to within 0.002 cycle at any phase, or 0.004 T_s in the subcarrier delay.
+A dither of one step cannot get there with 3-bit entries, because the 7-level
+grid has no point between 0 and 18.4 degrees. With a one-step dither the
+round(3 cos) table pulls a parked carrier by up to 0.027 cycle, and the best
+3-bit table we found by 0.016 cycle.
+
+Against an exact wipe-off the table costs 0.36 dB of correlation for a carrier
+that sweeps it: 0.06 dB from the dither span and 0.31 dB from the spread of
+entry magnitudes (``COS[k]^2 + SIN[k]^2`` from 5 to 18). The reported C/N0 is
+lower by the same amount, and ``CN0_SCALE`` can take it back. Entries 3 and 4
+give the largest product, 768, for which the accumulators are sized
+(`Correlators and partial sums`_). The dither also rotates every wipe-off by
+one table step (1/32 cycle) on average. That rotation is common to both
+carriers, so it cancels in the subcarrier delay and only offsets the absolute
+carrier phases. D
 is loaded at the channel's start with ``0xACE1 xor (c << 8)``, the start sample
 uses that value, and D steps after each sample as shown above. The B1C wipe-off
 uses k_C and feeds the pilot, BOC(6,1) and data correlators. The B1I wipe-off
@@ -1906,21 +1947,27 @@ sum is the one flagged LOST.
 FLL half-sums
 -------------
 
-For each epoch inside an integration, the prompt of the FLL (`Discriminator
-sources`_) gives a first-half sum h1 and a second-half sum h2 from the two
-partial sums of that epoch, before secondary wipe-off. The integration keeps
+The FLL uses three correlators of the code of its prompt (`Discriminator
+sources`_): B1I E, P and L when the FLL prompt is the B1I prompt, and pilot E,
+P_C and pilot L when it is P_C. The BOC(6,1) sum enters through P_C only. For
+each epoch inside an integration, each of the three gives a first-half sum h1
+and a second-half sum h2 from the two partial sums of that epoch, before
+secondary wipe-off. The integration keeps
 
 ::
 
-   cross = sum over its epochs of  Im(h2) Re(h1) - Re(h2) Im(h1)
-   dot   = sum over its epochs of  Re(h2) Re(h1) + Im(h2) Im(h1)
+   cross = sum over its epochs and the three correlators of  Im(h2) Re(h1) - Re(h2) Im(h1)
+   dot   = sum over its epochs and the three correlators of  Re(h2) Re(h1) + Im(h2) Im(h1)
 
-An epoch cut by the channel's start, or one whose half was lost at a full
-partial-sum FIFO, counts with its missing half taken as zero. In modes 2 and 5
-the FLL prompt of an epoch is chosen by the sequencer state when the epoch's
-first half is processed, and the second half uses the same choice. The pilot
-prompt combination is formed for each partial sum, and the products are exact,
-with the sums wrapping at 64 bits.
+Adding early and late to the prompt triples the signal power seen by the
+discriminator while the code error is still large, and early and late keep
+their signal when the prompt sits near a zero of the correlation. An epoch cut
+by the channel's start, or one whose half was lost at a full partial-sum FIFO,
+counts with its missing half taken as zero for all three correlators. In modes
+2 and 5 the FLL prompt of an epoch is chosen by the sequencer state when the
+epoch's first half is processed, and the second half uses the same choice. The
+pilot prompt combination is formed for each partial sum, and the products are
+exact, with the sums wrapping at 64 bits.
 
 Symbols
 -------
@@ -1948,13 +1995,17 @@ can be recovered differentially even while the subcarrier loop is open.
 Channel start and stop
 ======================
 
-A channel is stopped, starting or running (``NCO_STATUS.RUN``). It starts from
-a context staged in its NCO staging registers, either by the host writing
-``NCO_START`` with GO set or by the sequencer at a handoff, which writes the
-staging registers itself and then starts the channel the same way. The start
-sample S0 is the 48-bit index in ``NCO_STG_START_HI`` and ``NCO_STG_START_LO``,
-and the staged phases, tick, fraction, epoch and words are the state in force
-for sample S0.
+A channel is stopped, starting or running (``NCO_STATUS.RUN``). The host
+starts it by writing ``NCO_START`` with GO set, from the context in its NCO
+staging registers. The start sample S0 is the 48-bit index in
+``NCO_STG_START_HI`` and ``NCO_STG_START_LO``, and the staged phases, tick,
+fraction, epoch and words are the state in force for sample S0.
+
+The sequencer starts a channel at a handoff (`Handoff`_) with a context of its
+own, which is checked and run exactly like a GO, with the same refusals. It
+does not write the staging registers, so a start that the host is staging
+meanwhile stays intact. A GO and a handoff start that arrive together are
+taken one after the other, the GO first.
 
 A GO write takes a copy of the staging registers, so later writes to them only
 affect a later start. A GO is refused (SLVERR) when:
@@ -2212,6 +2263,9 @@ angles and 2^-15 for ratios.
    * - FLL
      - ``e_f = atan2(cross, dot) / (2 pi)``, per half-epoch of 0.5 ms
      - [-1/2, 1/2) cycle, plus or minus 1 kHz
+   * - FLL, one-epoch
+     - ``e_fl = atan(Im S / Re S) / (4 pi)``, per half-epoch
+     - [-1/8, 1/8] cycle, plus or minus 250 Hz
    * - DLL
      - ``D = (|E| - |L|) / (|E| + |L|)``
      - [-1, 1]
@@ -2230,6 +2284,38 @@ are 0. The non-coherent discriminator is eq. (11) of the reference paper
 the coherent one is eq. (10), both in our axis convention. Positive errors mean
 that the signal is ahead of the replica, and each loop raises its word for a
 positive error.
+
+The one-epoch FLL discriminator e_fl compares an integration k with the
+channel's previous one, k-1, over the three correlators of the FLL
+(`FLL half-sums`_):
+
+::
+
+   S = sum over X in {E, P, L} of  X_k conj(X_k-1)
+
+X are the integration sums of the FLL prompt's code, with P the PLL prompt
+(P_I or P_C, formed from the integration sums as above) and E, L the early and
+late sums of that code (B1I E, L with P_I, and pilot E, L with P_C). The angle
+of S is the carrier phase advance over one epoch, so it is halved to give the
+advance per half-epoch, in the units of e_f, and one set of FLL coefficients
+serves both. The angle is two-quadrant, which makes it blind to a sign change
+of the sums between the two integrations, such as a secondary or NH chip or a
+data bit. The division by 2 rounds toward minus infinity on the 32-bit angle.
+
+e_fl is 0 unless all of these hold:
+
+* Integration k does not have the first flag.
+* The channel's previous integration, k-1, is of the same generation, and the
+  epoch tag of k is that of k-1 plus one, modulo 18,000.
+* Both integrations are one epoch long (N = 1).
+* Both used the same PLL prompt, P_I or P_C.
+
+The previous integration is the channel's latest one handled by the
+discriminator unit, whatever its generation, and an integration
+with the first flag only loads it. With N = 1 in the handoff and pull-in states
+(`Integration`_), the discriminator is thus defined from the second
+integration after a start until integrations grow longer. Because the sums of
+an integration of one epoch are below 2^27 in magnitude, S is exact in 58 bits.
 
 C/N0 and lock metrics
 ---------------------
@@ -2267,8 +2353,11 @@ Loop filters
 ------------
 
 The loop runs once per integration of a channel, as soon as its discriminators
-are ready, using the profile of the sequencer state (PULLIN in PULL_IN,
-COHERENT in COHERENT, LOCK in the other states). Coefficients are set for an
+are ready, using the profile of the sequencer state in which the integration
+ran: FREQ for an integration of the frequency-pull phase at the start of
+PULL_IN, PULLIN for the rest of PULL_IN, COHERENT in COHERENT and LOCK in the
+other states. The profile numbers come from ``CH_PROFILE`` at the channel's
+start. Coefficients are set for an
 integration of 1 ms and the loop scales them by the length N = N_cur of the
 integration, so one profile serves any N. ``C(K, x) = (M * x) >>> S`` is a
 coefficient applied to an error, sign-extended to 64 bits. Filter states are
@@ -2280,16 +2369,18 @@ Carrier loop, an FLL-aided third-order PLL on the controlled word (W_C in modes
 ::
 
    ehat = (e_p + (v_w - F_k) * 20000 N_k + (v_w - F_k1) * 40000 N_k1) mod 2^32   (signed)
-   a    = a + N^2 * (C(PLL_K3, ehat) + C(FLL_K2, e_f))
-   v    = v + N * (C(PLL_K2, ehat) + C(FLL_K1, e_f)) + a
+   a    = a + N^2 * (C(PLL_K3, ehat) + C(FLL_K2, e_r))
+   v    = v + N * (C(PLL_K2, ehat) + C(FLL_K1, e_r)) + a
    word = (v + C(PLL_K1, ehat) + 2^31) >>> 32
 
 Here ``v_w = (v + 2^31) >>> 32`` is v before this update, F_k and N_k are the
 word and length of integration k that gave the errors, and F_k1 and N_k1 those
 of integration k+1, which already runs. ehat is the phase error predicted for
 the start of integration k+2, where the new word takes over, so the filter
-carries the phase over the integration that runs on the old word. At the
-start, v holds the staged word and a is zero.
+carries the phase over the integration that runs on the old word. The FLL
+error e_r is e_f, or e_fl when ``PROF_PULLIN_AVG.FLL_LONG`` of the profile in
+use is 1 (`Discriminators`_). At the start, v holds the staged word and a is
+zero.
 
 Code loop, a carrier-aided second-order DLL with state u:
 
@@ -2358,14 +2449,29 @@ coefficients of zero. For example, the loop testbench uses a pull-in profile of
 a 40 Hz PLL, a 15 Hz FLL and a 5 Hz DLL, and a lock profile of a 30 Hz
 third-order PLL and a 2 Hz DLL.
 
+A frequency-pull phase (``SEQ_DWELL_FLL`` above 0) lets the FREQ profile run
+an FLL alone first. A FREQ profile has PLL coefficients of zero and a
+first-order FLL on e_f, which covers plus or minus 1 kHz. The PULLIN and LOCK
+profiles can then take e_fl, which covers only plus or minus 250 Hz but is
+formed over whole epochs and is less noisy than e_f. The setting we recommend
+for a handoff error of 500 Hz and half a tick is a frequency-pull phase of 50
+epochs (``SEQ_DWELL_FLL``) with a 20 Hz FLL on e_f and a 5 Hz DLL, then 90
+epochs of a 40 Hz second-order PLL beside a 20 Hz first-order FLL on e_fl and
+a 5 Hz DLL with G = 4 and two rounds (``SEQ_DWELL_PULLIN`` 140), and a lock
+profile of a 30 Hz third-order PLL, a 2 Hz first-order FLL on e_fl and a 2 Hz
+DLL.
+
 Pull-in code correction
 -----------------------
 
 A second-order DLL at 5 Hz alone would need about 430 ms to bring half a tick
-below T_s/2, so PULL_IN always makes one code correction. The loop sums D over
-the first 2^G integrations of PULL_IN whose updates the loop commits, where G is ``PROF_PULLIN_AVG.LOG2`` of
-the channel's PULLIN profile (all of one epoch), and with the update of the
-last one it computes
+below T_s/2, so PULL_IN makes R_n code corrections in rounds of 2^G
+integrations, where G is ``PROF_PULLIN_AVG.LOG2`` and R_n
+``PROF_PULLIN_AVG.ROUNDS`` of the channel's PULLIN profile, also during the
+frequency-pull phase (the FREQ profile's fields do not count here). The loop
+counts the integrations of PULL_IN whose updates it commits (all of one epoch)
+from the start of PULL_IN. Round r takes the integrations (r-1) 2^G + 1 to
+r 2^G, sums D over them, and with the update of its last one computes
 
 ::
 
@@ -2376,7 +2482,14 @@ last one it computes
 
 with ``Gc = (32 - S_I) * 1024`` for B1I E-L and Gc from the table below for
 pilot E-L. If K_s is not 0, the loop commits R and K_s as a slew with that
-update, so the code moves by delta rounded to 1/64 tick.
+update, so the code moves by delta rounded to 1/64 tick. The sum then restarts
+at zero for the next round, and after round R_n D is no longer summed. For
+example, with G = 4 and R_n = 2 the corrections go with the updates of the
+16th and 32nd committed integrations of PULL_IN, and the second one measures
+the code error left by the first. G and R_n are read at each update, so a
+round ends with the integration that brings its count to 2^G or more, and a
+write during PULL_IN acts on the round in progress. Corrections that PULL_IN
+does not reach before it ends (SEQ_DWELL_PULLIN below R_n 2^G) are not made.
 
 .. list-table:: Gc for pilot E-L, round((32 - 3 S_C) x 2^15 / 48)
    :header-rows: 1
@@ -2426,8 +2539,10 @@ epochs, restarting from zero whenever it is false.
      - The start sequence runs.
      - The start sample is reached (PULL_IN), or the start fails (IDLE).
    * - PULL_IN
-     - FLL and wide DLL with the PULLIN profile, one epoch per integration,
-       one averaged code correction.
+     - FLL and wide DLL, with the FREQ profile for the first SEQ_DWELL_FLL
+       epochs (the frequency-pull phase) and the PULLIN profile after, one
+       epoch per integration, PROF_PULLIN_AVG.ROUNDS averaged code
+       corrections.
      - After SEQ_DWELL_PULLIN epochs: PLL_LOCK if CODE_LOCKED, else REACQ
        with CODE_LOSS.
    * - PLL_LOCK
@@ -2435,11 +2550,13 @@ epochs, restarting from zero whenever it is false.
        held for SEQ_DWELL_PLL epochs in this state.
      - Mode 5: SC_ENABLE when PLL lock is declared. Other modes stay here.
        REACQ with CARRIER_LOSS if lock is not declared within
-       SEQ_DWELL_PLL + SEQ_LOSS_COUNT epochs.
+       SEQ_DWELL_PLL + SEQ_LOSS_COUNT epochs. A declaration made at the dump
+       that reaches that count is within it.
    * - SC_ENABLE
      - Subcarrier branch closed, non-coherent discriminator.
      - AMBIGUITY once SC_LOCKED has held for SEQ_DWELL_SC epochs. FALLBACK if
-       that does not happen within SEQ_DWELL_SC + SEQ_LOSS_COUNT epochs.
+       that does not happen within SEQ_DWELL_SC + SEQ_LOSS_COUNT epochs. A hold
+       completed at the dump that reaches that count is within it.
    * - AMBIGUITY
      - Checks the code and subcarrier delays against each other (below).
      - COHERENT when a window passes.
@@ -2450,11 +2567,14 @@ epochs, restarting from zero whenever it is false.
    * - FALLBACK
      - BPSK-like tracking, subcarrier branch open.
      - SC_ENABLE after SEQ_FALLBACK_DWELL epochs, if fewer than
-       RETRY_LIMIT.SC retries were made since the start.
+       RETRY_LIMIT.SC retries were made since the start. Otherwise the
+       channel stays here.
    * - REACQ
-     - Channel stopped, an acquisition request pending or running.
+     - Channel stopped, an acquisition request pending or running, or a
+       detection waiting for its handoff.
      - HANDOFF on a confirmed detection, IDLE with ACQ_FAIL after
-       RETRY_LIMIT.ACQ failed searches.
+       RETRY_LIMIT.ACQ failed searches or when the handoff start is
+       refused.
 
 From PLL_LOCK on, these checks also run in each state:
 
@@ -2463,6 +2583,12 @@ From PLL_LOCK on, these checks also run in each state:
   REACQ with CARRIER_LOSS.
 * In AMBIGUITY and COHERENT, SC_LOCKED false for SEQ_LOSS_COUNT epochs:
   FALLBACK (with SC_LOSS in COHERENT).
+
+A loss takes precedence over a fallback, and a fallback over a step forward
+made by the same integration. The loss counts run on when the channel moves
+between these states, while SEQ_DWELL_PLL and SEQ_DWELL_SC are held within
+one visit of their state. The dwell of every state restarts when the state is
+entered.
 
 Going to REACQ stops the slot, increments the generation and clears pending
 shadows, as a STOP does, but the channel keeps its request and the Doppler it
@@ -2500,6 +2626,11 @@ worst case of each state on the way is:
    * - Total
      -
      - 361
+
+With the recommended frequency-pull setting of `Loop filters`_
+(SEQ_DWELL_PULLIN 140) PULL_IN takes 140 epochs and the total is 381. A failed
+AMBIGUITY window starts another, so the budget holds only when the code error
+left by pull-in is below T_s/4.
 
 Bit sync
 --------
@@ -2559,7 +2690,14 @@ delay s of the context after the dump sample (`Combined delay`_) and forms
 at least SEQ_AMBIG_EPOCHS epochs it sums ``r * N_cur`` and the epochs. The
 window passes when the absolute weighted sum is at most a quarter of the epoch
 sum, that is, when the mean distance of the code delay from the chosen
-subcarrier chip is at most T_s/4. A failed window starts a new one.
+subcarrier chip is at most T_s/4. A failed window starts a new one, and so does
+every integration that does not act in AMBIGUITY (in manual operation, for
+example), so the first window opens with the first integration after the
+channel enters the state.
+
+With SEQ_AMBIG_EPOCHS = 4, integrations of 3 and 1 epochs with r = 0.25 T_s
+and r = 0.5 T_s give a weighted sum of 1.25 T_s against a limit of 1 T_s, so
+the window fails, although the mean of the two residuals is below the limit.
 
 Commands
 --------
@@ -2577,9 +2715,10 @@ Commands
      - ACQUIRE
      - Stops the channel if it runs, clears the try count and enters REACQ
        with a request built from the channel and the acquisition registers
-       (`Sequencer requests`_). Refused when MODE is 0, when DOPP_STEP exceeds
-       the limit of the coherent block, or when the channel's search entry
-       has the wrong length.
+       (`Sequencer requests`_). It replaces a request the channel already
+       has. Refused when MODE is 0, when DOPP_STEP exceeds the limit of the
+       coherent block, or when the entry the search needs (the pilot entry
+       in modes 2 to 5, the B1I entry in mode 1) has the wrong length.
    * - 2
      - STOP
      - As ``NCO_START`` STOP. The state becomes IDLE.
@@ -2587,7 +2726,9 @@ Commands
      - MANUAL
      - Suspends the loop commits, state changes and requests of the channel.
        Discriminators, lock metrics and records carry on. The channel keeps
-       its words until the host commits new ones.
+       its words until the host commits new ones. A queued or running search
+       of the channel is withdrawn, and its request waits, pending, until
+       AUTO. A handoff whose start is already being computed completes.
    * - 4
      - AUTO
      - Ends manual operation. The sequencer resumes in its present state with
@@ -2691,10 +2832,16 @@ samples are summed and requantized to a 4-bit complex value:
 ::
 
    psi_n = (n * CENTER) mod 2^32,   k = psi_n >> 27
-   y_n   = x_n * (COS[k] - j SIN[k])                    (as in Carrier wipe-off)
+   y_n   = x_n * (ACOS[k] - j ASIN[k])
    Y_g   = y_5g + y_5g+1 + y_5g+2 + y_5g+3 + y_5g+4
    q_g   = clamp((Y_g + 32) >>> 6, -8, 7)               (per component)
 
+The acquisition table holds ``ACOS[k] = round(3 cos(2 pi (k + 1/2) / 32))``
+and ``ASIN[k] = round(3 sin(2 pi (k + 1/2) / 32))``, that is 3, 3, 3, 2, 2, 1,
+1, 0 for ACOS[0] to ACOS[7] and ASIN[k] = ACOS[k - 8], the rest following by
+the quarter-cycle turns. The tracking table of `Carrier wipe-off`_ is chosen
+for its dither, and the acquisition mixers have none, so they keep the
+rounded table. The Doppler wipe-off of the search below uses it too.
 The snapshot holds q_0 to q_32767 (4.096 ms at 8 Msps), where g counts groups
 of five samples and j is the imaginary unit. CENTER is the signal's
 baseband carrier word with the tracking sign convention, 0 for B1C and
@@ -2718,14 +2865,17 @@ the whole snapshot at one sample per cycle:
 ::
 
    rho_g  = (g * 5 * W_b) mod 2^32,  k = rho_g >> 27
-   z_g    = q_g * (COS[k] - j SIN[k])
+   z_g    = q_g * (ACOS[k] - j ASIN[k])
    u_g    = floor(g * 5 * LOOP_F_TICK / 2^31)             (half-ticks elapsed)
    m      = (h + u_g) mod (2 L_a),  tick = m >> 1
    r_h(g) = c_I[tick]                         (no BOC)
           = c_P[tick >> 1] * b11(tick)       (BOC)
    A_h,i  = sum over block i of z_g * r_h(g)
 
-Block i covers ``g = 8000 T i`` to ``8000 T (i + 1) - 1`` for i from 0 to
+The replica moves by at most one hypothesis per group, so u_g follows the
+formula while ``5 * LOOP_F_TICK < 2^31`` (about twice the nominal tick rate),
+and above that it advances by one per group. LOOP_F_TICK is read when a search
+begins. Block i covers ``g = 8000 T i`` to ``8000 T (i + 1) - 1`` for i from 0 to
 ``floor(4 / T) - 1``, so a 3 ms block is used once. Then
 
 ::
@@ -2769,7 +2919,8 @@ plus or minus 3 of h (modulo 2 L_a, in any bin):
 * If S is not empty and V_h is larger than all entries of S, the entries of S
   are removed and V_h is inserted. Otherwise V_h is discarded.
 * If S is empty, V_h is inserted when fewer than four entries are held, or
-  replaces the smallest entry when V_h is larger than it.
+  replaces the smallest entry when V_h is larger than it. Of several smallest
+  entries of equal value, the one inserted first is replaced.
 
 Entries are therefore separate peaks, at least 4 hypotheses (two ticks) apart,
 and one correlation peak with its BOC(1,1) side peaks fills one entry. The peak
@@ -2804,13 +2955,31 @@ pilot entry with BOC in modes 2 to 5 and its B1I entry without BOC in mode 1,
 with center 0 or ``-LOOP_F_SC``, and DOPP_STEP, BINS, COH and RATIO from the
 acquisition registers. DOPP_START is the register value for an ACQUIRE
 command. After a loss of lock the bins are centered on the Doppler the channel
-had, ``DOPP_START = D_last - floor((B - 1) / 2) * DOPP_STEP``.
+had, ``DOPP_START = D_last - floor((B - 1) / 2) * DOPP_STEP``. D_last is taken
+from the carrier words in force after the dump of the integration that made
+the loss.
+
+A start of the channel (by the host or by another handoff), the STOP and
+ACQUIRE commands, and MANUAL withdraw the channel's request: a queued entry is
+removed, and a running search ends without a result.
 
 A detection is confirmed by a second search on a fresh snapshot, which runs
-next, ahead of the queue. It has 5 bins at half the step, centered on the
-detected bin, and one pass of the 512 hypotheses ``(h - 256 + k) mod 2 L_a`` for k from 0 to
-511.
-If it also detects, the sequencer hands off. Otherwise the attempt has failed,
+next, ahead of the queue, once ``CTRL.ACQ_EN`` is 1. It has 5 bins of step
+``DOPP_STEP >> 1`` with ``DOPP_START = W_b - 2 * (DOPP_STEP >> 1)``, centered
+on the detected bin, and one pass of the 512 hypotheses
+``(h_c - 256 + k) mod 2 L_a``, offered in the order of k from 0 to 511. h_c
+carries the detected phase h from the first snapshot's S0 to the fresh
+snapshot's S0', because the code has moved on meanwhile (by thousands of
+half-ticks over a B1I search):
+
+::
+
+   D   = ((S0' - S0) * LOOP_F_TICK) mod (2 L_a * 2^31)
+   h_c = (h + floor((D + 2^30) / 2^31)) mod 2 L_a
+
+A first search that does not detect ends the attempt at once, and its outcome
+carries DETECTED 0 with that search's h, W_b and S0. If the confirmation also
+detects, the sequencer hands off. Otherwise the attempt has failed,
 ACQ_TRIES increments, and the request goes back to pending until
 RETRY_LIMIT.ACQ attempts have been made. Sequencer results do not enter the
 result FIFO.
@@ -2818,9 +2987,10 @@ result FIFO.
 Handoff
 -------
 
-From the confirmation result (h, W_b, S0) the sequencer writes the channel's
-staging registers and starts it, waiting first while ``CTRL.TRACK_EN`` is 0, at ``S1 = I + 4096``, with I the sample index
-when the handoff is computed. In modes 2 to 5 ``W_C = W_b``, W_I follows the
+From the confirmation result (h, W_b, S0) the sequencer forms a start context
+and starts the channel with it (`Channel start and stop`_), waiting first while
+``CTRL.TRACK_EN`` is 0, at ``S1 = I + 4096``, with I the index of the latest
+sample taken by the slot scheduler when the handoff is computed. In modes 2 to 5 ``W_C = W_b``, W_I follows the
 mode table (0 in modes 3 and 4), and in mode 1 ``W_I = W_b - F_SC``. W_K is
 formed from them as in the mode table with a zero DLL term. Then
 
@@ -2830,10 +3000,24 @@ formed from them as in the mode table with a zero DLL term. Then
    t = P >> 32,   f = P mod 2^32
    E = floor(t / 2046) in modes 2 to 5, 0 in mode 1
 
-and both carrier phases are 0. The 2 moves the result from the middle of a
+and both carrier phases are 0. W_K is unsigned here, and sample indices are
+added and subtracted modulo 2^48. The 2 moves the result from the middle of a
 five-sample group to its first sample. The handoff clears the VALID bits of
 both phase registers. The remaining error is about 0.3 tick and 250 Hz, within
-the plus or minus half a tick and 500 Hz that pull-in absorbs.
+the plus or minus half a tick and 500 Hz that pull-in absorbs. In mode 1 the B1I NH
+code changes sign inside coherent blocks that are not aligned to the code
+epoch. This flattens the Doppler response over a few hundred hertz, so the B1I
+Doppler error can approach 500 Hz.
+
+The mode of the handoff is ``CH_MODE.MODE`` when the handoff is computed, the
+one the search and the start also read. Handoffs are computed one at a time,
+and channels whose detections wait are taken in round-robin order. If the
+start is refused for a reason a host GO would get SLVERR for, the channel goes
+to IDLE with ACQ_FAIL. The channel enters HANDOFF when the start is taken and
+follows the run status from there, as after a host start. A STOP or ACQUIRE
+command, or a host start, withdraws a detection that waits. If the start was
+already offered, it still goes ahead, and the sequencer then stops the channel
+as soon as its run status shows the start.
 
 DMA and records
 ===============

@@ -222,4 +222,15 @@ module lnt_code_mem
 
   assign events.chip_underrun = underrun_count_q;
 
+  // Entry lengths for the acquisition engine's checks
+  always_comb begin
+    for (int unsigned e = 0; e < NUM_CODE_ENTRIES; e++) begin
+      acq_port.entry_b1i[e] = code_len[e] == LEN_B1I;
+      acq_port.entry_b1c[e] = code_len[e] == LEN_B1C;
+    end
+  end
+
+  assign sec_port.entry_b1i = '0;
+  assign sec_port.entry_b1c = '0;
+
 endmodule

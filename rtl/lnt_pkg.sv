@@ -222,6 +222,7 @@ package lnt_pkg;
     logic [PROFILE_W-1:0] profile_pullin;
     logic [PROFILE_W-1:0] profile_lock;
     logic [PROFILE_W-1:0] profile_coherent;
+    logic [PROFILE_W-1:0] profile_freq;
     logic [TAG_W-1:0] tag;
   } chan_cfg_t;
 
@@ -264,6 +265,9 @@ package lnt_pkg;
     logic [FREQ_W-1:0] next_b1c_freq;
     logic [FREQ_W-1:0] next_b1i_freq;
     logic [EPOCHS_W-1:0] next_epochs;
+    // (c - s) - round(c - s) in T_s, 2^32 per T_s, of the context after the
+    // closing dump sample: 14 f - 2 (Phi_C - Phi_I) + 2^31, modulo 2^32
+    logic signed [31:0] delay_resid;
   } force_t;
 
   localparam int unsigned B1I_CHIP_W = 11;
@@ -404,6 +408,10 @@ package lnt_pkg;
     logic pll_four_quadrant;
     angle_t e_pll;
     angle_t e_fll;
+    // one-epoch FLL: half the two-quadrant angle of the sum over E, P, L of
+    // X_k conj(X_k-1), for consecutive one-epoch integrations of one
+    // generation on one prompt, else 0
+    angle_t e_fll_long;
     ratio_t dll;
     angle_t e_sc_coherent;
     angle_t e_sc_noncoherent;
@@ -426,6 +434,8 @@ package lnt_pkg;
     mode_e mode;
     // sequencer state in which the integration ran, selects the profile
     chan_state_e state;
+    // the integration ran in the frequency-pull phase at the start of PULL_IN
+    logic freq_pull;
     logic first;
     // clear in manual operation and for a channel the sequencer is stopping
     logic commit;
@@ -433,10 +443,38 @@ package lnt_pkg;
     logic step_b1c;
     angle_t e_pll;
     angle_t e_fll;
+    angle_t e_fll_long;
     ratio_t dll;
     angle_t e_sc;
     force_t in_force;
   } loop_req_t;
+
+  // Acquisition result for a sequencer request, from lnt_acq to lnt_chan_seq
+  localparam int unsigned ACQ_PHASE_W = 16;
+
+  typedef struct packed {
+    logic [CHAN_W-1:0] channel;
+    // the confirmation search also detected; 0 is a failed attempt
+    logic detected;
+    // code phase of the confirmed peak in half-ticks, h
+    logic [ACQ_PHASE_W-1:0] code_phase;
+    // carrier word of the confirmed peak's bin relative to the center, W_b
+    logic [FREQ_W-1:0] doppler;
+    // sample index of the confirmation snapshot's first sample, S0
+    logic [INDEX_W-1:0] index;
+  } acq_res_t;
+
+  // Start of a channel by the sequencer at a handoff, to lnt_nco
+  typedef struct packed {
+    logic [CHAN_W-1:0] channel;
+    logic [INDEX_W-1:0] start;
+    logic [TICK_W-1:0] tick;
+    logic [FRAC_W-1:0] frac;
+    logic [EPOCH_W-1:0] epoch;
+    logic [FREQ_W-1:0] b1c_freq;
+    logic [FREQ_W-1:0] b1i_freq;
+    logic [FREQ_W-1:0] code_freq;
+  } handoff_t;
 
   // One measurement record, from lnt_meas to lnt_dma
   localparam int unsigned COMB_INT_W = 29;

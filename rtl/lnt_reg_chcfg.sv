@@ -41,6 +41,7 @@ module lnt_reg_chcfg
   localparam int unsigned PROFILE_PULLIN_LSB = 0;
   localparam int unsigned PROFILE_LOCK_LSB = 4;
   localparam int unsigned PROFILE_COHERENT_LSB = 8;
+  localparam int unsigned PROFILE_FREQ_LSB = 12;
   localparam int unsigned TAG_LSB = 0;
 
   localparam chan_cfg_t CHAN_CFG_RESET = '{
@@ -57,6 +58,7 @@ module lnt_reg_chcfg
       profile_pullin: '0,
       profile_lock: '0,
       profile_coherent: '0,
+      profile_freq: '0,
       tag: '0
   };
 
@@ -140,6 +142,7 @@ module lnt_reg_chcfg
               chan_cfg[c].profile_pullin <= wdata[PROFILE_PULLIN_LSB+:PROFILE_W];
               chan_cfg[c].profile_lock <= wdata[PROFILE_LOCK_LSB+:PROFILE_W];
               chan_cfg[c].profile_coherent <= wdata[PROFILE_COHERENT_LSB+:PROFILE_W];
+              chan_cfg[c].profile_freq <= wdata[PROFILE_FREQ_LSB+:PROFILE_W];
             end
             CH_TAG: begin
               chan_cfg[c].tag <= wdata[TAG_LSB+:TAG_W];
@@ -193,6 +196,7 @@ module lnt_reg_chcfg
         rdata[PROFILE_PULLIN_LSB+:PROFILE_W] = read_chan.profile_pullin;
         rdata[PROFILE_LOCK_LSB+:PROFILE_W] = read_chan.profile_lock;
         rdata[PROFILE_COHERENT_LSB+:PROFILE_W] = read_chan.profile_coherent;
+        rdata[PROFILE_FREQ_LSB+:PROFILE_W] = read_chan.profile_freq;
       end
       CH_TAG: begin
         rdata[TAG_LSB+:TAG_W] = read_chan.tag;

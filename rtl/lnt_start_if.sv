@@ -75,4 +75,7 @@ interface lnt_start_if;
       output data_ok,
       output sec_ok
   );
+
+  // the sequencer checks the entry of an ACQUIRE command
+  modport seq(input b1i_ok, input pilot_ok);
 endinterface

@@ -24,7 +24,8 @@ constexpr uint32_t kCodesMask = (LNT_CH_CODES_ENTRY_MASK << LNT_CH_CODES_B1I_SHI
                                 (LNT_CH_CODES_ENTRY_MASK << LNT_CH_CODES_SEC_SHIFT);
 constexpr uint32_t kProfileMask = (LNT_CH_PROFILE_MASK << LNT_CH_PROFILE_PULLIN_SHIFT) |
                                   (LNT_CH_PROFILE_MASK << LNT_CH_PROFILE_LOCK_SHIFT) |
-                                  (LNT_CH_PROFILE_MASK << LNT_CH_PROFILE_COH_SHIFT);
+                                  (LNT_CH_PROFILE_MASK << LNT_CH_PROFILE_COH_SHIFT) |
+                                  (LNT_CH_PROFILE_MASK << LNT_CH_PROFILE_FREQ_SHIFT);
 
 bool mode_legal(uint32_t value) {
   const uint32_t mode = (value >> LNT_CH_MODE_MODE_SHIFT) & LNT_CH_MODE_MODE_MASK;

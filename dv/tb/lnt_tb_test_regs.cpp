@@ -29,17 +29,17 @@ std::vector<uint32_t> mapped_registers() {
   return addrs;
 }
 
-// Addresses in no register, and the window of the acquisition engine, not built yet
+// Addresses in no register, and windows of no unit
 std::vector<uint32_t> unmapped_registers(lnt::Rng &rng) {
   std::vector<uint32_t> addrs = {0x0000Cu, 0x0001Cu, 0x0002Cu, 0x000FCu, 0x00140u, 0x00FFCu,
                                  0x0102Cu, 0x0103Cu, 0x01080u, 0x01FFCu, 0x02014u, 0x02018u,
                                  0x0201Cu, 0x022F4u, 0x02300u, 0x02FFCu};
-  const uint32_t unbuilt[] = {LNT_ACQ_BASE, 0x0B000u, 0x0F000u, 0x11800u,
-                              0x20000u,     0x84000u, 0xFF000u};
-  // unmapped offsets in the discriminator, loop, sequencer, measurement and DMA windows
+  const uint32_t unbuilt[] = {0x0B000u, 0x0F000u, 0x11800u, 0x20000u, 0x84000u, 0xFF000u};
+  // unmapped offsets in the discriminator, loop, sequencer, measurement, acquisition and DMA
+  // windows
   for (uint32_t addr : {0x05008u, 0x05FFCu, 0x06028u, 0x0603Cu, 0x06228u, 0x06200u, 0x063FCu,
-                        0x06408u, 0x06FFCu, 0x07028u, 0x0703Cu, 0x07044u, 0x070FCu, 0x07280u,
-                        0x07FFCu, 0x0800Cu, 0x08FFCu, 0x0A020u, 0x0A03Cu, 0x0A080u, 0x0A0FCu,
+                        0x06408u, 0x06FFCu, 0x0702Cu, 0x0703Cu, 0x07044u, 0x070FCu, 0x07280u,
+                        0x07FFCu, 0x0800Cu, 0x08FFCu, 0x09024u, 0x0903Cu, 0x09060u, 0x09FFCu, 0x0A020u, 0x0A03Cu, 0x0A080u, 0x0A0FCu,
                         0x0A104u, 0x0AFFCu}) {
     addrs.push_back(addr);
   }
