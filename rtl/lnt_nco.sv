@@ -2,7 +2,8 @@
 // the shadow registers, channel starts and the epoch latch banks. Each round takes
 // one sample and every lane advances its eight slots by that sample, sending
 // one slot record per cycle to the code memory. Host and loop updates wait in
-// the shadows and the lanes apply them at each channel's dump.
+// the shadows and the lanes apply them at each channel's dump. A channel starts
+// from a host GO or from a sequencer handoff, both checked the same way.
 module lnt_nco
   import lnt_pkg::*;
   import lnt_nco_pkg::*;
@@ -19,6 +20,7 @@ module lnt_nco
     lnt_seqctl_if.sink  seqctl,
     lnt_start_if.source start,
     lnt_chanctl_if.nco  chanctl,
+    lnt_handoff_if.nco  handoff,
     lnt_latch_if.source latch,
     lnt_event_if.nco    events
 );
@@ -66,7 +68,12 @@ module lnt_nco
   logic [NUM_ENGINES-1:0][SLOT_W-1:0] latch_slot;
   latch_t [NUM_ENGINES-1:0] latch_data;
 
-  // Register window
+  // Starts
+  logic host_go_valid;
+  logic [CHAN_W-1:0] host_go_channel;
+  staging_t host_go_staging;
+  logic host_go_done;
+  logic host_go_refused;
   logic go_valid;
   logic [CHAN_W-1:0] go_channel;
   mode_e go_mode;
@@ -74,6 +81,8 @@ module lnt_nco
   logic [INDEX_W-1:0] go_index;
   logic [FREQ_W-1:0] go_b1c_freq;
   logic [FREQ_W-1:0] go_b1i_freq;
+
+  // Register window
   logic stop_valid;
   logic [CHAN_W-1:0] stop_channel;
   logic shd_wr_en;
@@ -85,10 +94,11 @@ module lnt_nco
   fields_t commit_fields;
   logic commit_stale;
   logic [NUM_ENGINES-1:0] ctx_rd_en;
-  logic [SLOT_W-1:0] ctx_slot;
+  logic [SLOT_W-1:0] ctx_rd_slot;
   logic [NUM_ENGINES-1:0] ctx_rd_grant;
   context_t [NUM_ENGINES-1:0] ctx_rd_data;
   logic [NUM_ENGINES-1:0] ctx_wr_en;
+  logic [SLOT_W-1:0] ctx_wr_slot;
   context_t ctx_wr_data;
   logic [NUM_ENGINES-1:0] ctx_wr_grant;
 
@@ -153,11 +163,11 @@ module lnt_nco
         .dump_slot(dump_slot[e]),
         .dump_epoch(dump_epoch[e]),
         .host_rd_en(ctx_rd_en[e]),
-        .host_rd_slot(ctx_slot),
+        .host_rd_slot(ctx_rd_slot),
         .host_rd_grant(ctx_rd_grant[e]),
         .host_rd_data(ctx_rd_data[e]),
         .host_wr_en(ctx_wr_en[e]),
-        .host_wr_slot(ctx_slot),
+        .host_wr_slot(ctx_wr_slot),
         .host_wr_data(ctx_wr_data),
         .host_wr_grant(ctx_wr_grant[e]),
         .wb_write(wb_write[e]),
@@ -233,6 +243,37 @@ module lnt_nco
       .start_index(start_index)
   );
 
+  lnt_nco_go u_go (
+      .clk(clk_core),
+      .rst_n(rst_core_n),
+      .track_en(cfg.ctrl.track_en),
+      .chan_cfg(cfg.chan),
+      .b1i_ok(start.b1i_ok),
+      .pilot_ok(start.pilot_ok),
+      .data_ok(start.data_ok),
+      .run_state(run_state),
+      .host_valid(host_go_valid),
+      .host_channel(host_go_channel),
+      .host_staging(host_go_staging),
+      .host_done(host_go_done),
+      .host_refused(host_go_refused),
+      .handoff_valid(handoff.valid),
+      .handoff_ready(handoff.ready),
+      .handoff_start(handoff.start),
+      .handoff_refused(handoff.refused),
+      .go_valid(go_valid),
+      .go_channel(go_channel),
+      .go_mode(go_mode),
+      .go_tick(go_tick),
+      .go_index(go_index),
+      .go_b1c_freq(go_b1c_freq),
+      .go_b1i_freq(go_b1i_freq),
+      .ctx_wr_en(ctx_wr_en),
+      .ctx_wr_slot(ctx_wr_slot),
+      .ctx_wr_data(ctx_wr_data),
+      .ctx_wr_grant(ctx_wr_grant)
+  );
+
   lnt_nco_regs u_regs (
       .clk(clk_core),
       .rst_n(rst_core_n),
@@ -245,11 +286,6 @@ module lnt_nco
       .rsp_valid(reg_bus.rsp_valid),
       .rsp_rdata(reg_bus.rsp_rdata),
       .rsp_error(reg_bus.rsp_error),
-      .track_en(cfg.ctrl.track_en),
-      .chan_cfg(cfg.chan),
-      .b1i_ok(start.b1i_ok),
-      .pilot_ok(start.pilot_ok),
-      .data_ok(start.data_ok),
       .f_tick(loop_shadow.f_tick),
       .run_state(run_state),
       .gen(gen),
@@ -257,13 +293,11 @@ module lnt_nco
       .slewing(slewing_status),
       .pending_fields(pending_fields),
       .host_shadow(host_shadow),
-      .go_valid(go_valid),
-      .go_channel(go_channel),
-      .go_mode(go_mode),
-      .go_tick(go_tick),
-      .go_index(go_index),
-      .go_b1c_freq(go_b1c_freq),
-      .go_b1i_freq(go_b1i_freq),
+      .go_valid(host_go_valid),
+      .go_channel(host_go_channel),
+      .go_staging(host_go_staging),
+      .go_done(host_go_done),
+      .go_refused(host_go_refused),
       .stop_valid(stop_valid),
       .stop_channel(stop_channel),
       .shd_wr_en(shd_wr_en),
@@ -275,12 +309,9 @@ module lnt_nco
       .commit_fields(commit_fields),
       .commit_stale(commit_stale),
       .ctx_rd_en(ctx_rd_en),
-      .ctx_slot(ctx_slot),
+      .ctx_rd_slot(ctx_rd_slot),
       .ctx_rd_grant(ctx_rd_grant),
-      .ctx_rd_data(ctx_rd_data),
-      .ctx_wr_en(ctx_wr_en),
-      .ctx_wr_data(ctx_wr_data),
-      .ctx_wr_grant(ctx_wr_grant)
+      .ctx_rd_data(ctx_rd_data)
   );
 
   lnt_nco_latch u_latch (
@@ -322,7 +353,7 @@ module lnt_nco
         end else if (dump_valid[c/NUM_SLOTS] && (dump_slot[c/NUM_SLOTS] == SLOT_W'(c % NUM_SLOTS)) &&
                      pending_fields[c][FIELD_SLEW]) begin
           slew_applying_q[c] <= 1'b1;
-          slew_applied_q[c] <= pending[c].slew_count != '0;
+          slew_applied_q[c]  <= pending[c].slew_count != '0;
         end
       end
     end
@@ -343,6 +374,9 @@ module lnt_nco
 
   assign chanctl.start_late = start_late;
   assign chanctl.gen = gen;
+
+  // I of a handoff
+  assign handoff.index = round_index;
 
   // Counter increments
   always_ff @(posedge clk_core) begin

@@ -1,6 +1,7 @@
-// One NCO lane, serving the eight slots of one correlator engine. The context
-// of slot s is read in cycle s of the round, advanced by one sample over three
-// pipeline stages and written back in cycle s+3, so the write port is free in
+// One NCO lane, serving the eight slots of one correlator engine. The contexts
+// sit in a 1R1W RAM. The context of slot s is read in cycle s of the round,
+// reaches stage 1 from the registered read port, is advanced by one sample over
+// three stages and is written back in cycle s+3, so the write port is free in
 // cycles 1 and 2 and the read port in cycles 8 and 9. Stage 1 also decides the
 // dump, reads the slot's pending shadow there and sends the slot record on.
 module lnt_nco_lane
@@ -72,13 +73,22 @@ module lnt_nco_lane
   localparam int unsigned BOC6_W = FRAC_W + 3;
 
   // Context array
-  context_t context_q[NUM_SLOTS];
-  logic [SLOT_W-1:0] read_slot;
-  context_t read_data;
+  logic ram_wr_enable;
+  logic [SLOT_W-1:0] ram_wr_addr;
+  context_t ram_wr_data;
+  logic ram_rd_enable;
+  logic [SLOT_W-1:0] ram_rd_addr;
+  context_t ram_rd_data;
+  logic read_collides;
+  logic host_read;
+  logic host_read_q;
+  logic [NUM_SLOTS-1:0] written_q;
+  logic read_known_q;
+  context_t read_context;
 
   // Stage 1, the context as read
   logic s1_valid_q;
-  context_t s1_q;
+  context_t s1_context;
   logic [SLOT_W-1:0] s1_slot_q;
   logic [GEN_W-1:0] s1_gen_q;
   logic s1_running_q;
@@ -110,6 +120,7 @@ module lnt_nco_lane
   logic [TICK_W-1:0] b1c_tick_e;
   logic [TICK_W-1:0] b1c_tick_l;
   logic [BOC6_W-1:0] boc6_sum;
+  logic [PHASE_W-1:0] delay_resid;
   slot_t record;
 
   // Stage 2, the update
@@ -157,11 +168,58 @@ module lnt_nco_lane
   logic s3_alive;
   logic [EPOCH_MOD_W-1:0] epoch_mod_next;
 
-  // Read port, shared with the host in cycles without a slot read
-  assign read_slot = rd_valid ? rd_slot : host_rd_slot;
-  assign read_data = context_q[read_slot];
-  assign host_rd_grant = host_rd_en && !rd_valid;
-  assign host_rd_data = read_data;
+  // Context array. The write-back owns the write port, and the host takes the
+  // cycles it leaves.
+  assign host_wr_grant = host_wr_en && !s3_valid_q;
+  assign ram_wr_enable = s3_alive || host_wr_grant;
+  assign ram_wr_addr = s3_valid_q ? s3_slot_q : host_wr_slot;
+  assign ram_wr_data = s3_valid_q ? write_back : host_wr_data;
+
+  // A read of the word being written in the same cycle returns undefined data.
+  // A host read waits a cycle rather than collide. A slot read can only meet a
+  // start write of its own slot, which advances the generation and so drops it.
+  assign read_collides = ram_wr_enable && (ram_wr_addr == ram_rd_addr);
+  assign host_read = host_rd_en && !host_read_q && !rd_valid &&
+      !(ram_wr_enable && (ram_wr_addr == host_rd_slot));
+  assign ram_rd_enable = rd_valid || host_read;
+  assign ram_rd_addr = rd_valid ? rd_slot : host_rd_slot;
+
+  lnt_ram_1r1w #(
+      .DEPTH(NUM_SLOTS),
+      .WIDTH($bits(context_t))
+  ) u_contexts (
+      .wr_clk(clk),
+      .wr_enable(ram_wr_enable),
+      .wr_addr(ram_wr_addr),
+      .wr_data(ram_wr_data),
+      .rd_clk(clk),
+      .rd_enable(ram_rd_enable),
+      .rd_addr(ram_rd_addr),
+      .rd_data(ram_rd_data)
+  );
+
+  // The array has no reset, and a start write is the first write of a slot. A
+  // slot never written, a collided read and a cycle without a read all read as
+  // zero, as the slot did out of reset, so nothing unknown leaves the lane.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written_q <= '0;
+      read_known_q <= 1'b0;
+      host_read_q <= 1'b0;
+    end else begin
+      if (host_wr_grant) begin
+        written_q[host_wr_slot] <= 1'b1;
+      end
+      read_known_q <= ram_rd_enable && written_q[ram_rd_addr] && !read_collides;
+      host_read_q  <= host_read;
+    end
+  end
+
+  assign read_context  = read_known_q ? ram_rd_data : '0;
+
+  // Host read data comes with the grant, a cycle after the read
+  assign host_rd_grant = host_read_q;
+  assign host_rd_data  = read_context;
 
   // Stage 0, read
   always_ff @(posedge clk) begin
@@ -174,7 +232,6 @@ module lnt_nco_lane
 
   always_ff @(posedge clk) begin
     if (rd_valid) begin
-      s1_q <= read_data;
       s1_slot_q <= rd_slot;
       s1_gen_q <= gen[rd_slot];
       s1_running_q <= running[rd_slot];
@@ -184,100 +241,110 @@ module lnt_nco_lane
   end
 
   // Stage 1. A stop or restart since the read drops the slot.
+  assign s1_context = read_context;
   assign s1_alive = s1_valid_q && (s1_running_q || s1_start_q) && (gen[s1_slot_q] == s1_gen_q);
   assign started_valid = s1_alive && s1_start_q;
   assign started_slot = s1_slot_q;
 
   // Code NCO carry and epoch detection
-  assign frac_sum = {1'b0, s1_q.frac} + {1'b0, s1_q.code_rate};
+  assign frac_sum = {1'b0, s1_context.frac} + {1'b0, s1_context.code_rate};
   assign code_carry = frac_sum[FRAC_W];
   assign half_end = code_carry &&
-      ((s1_q.epoch_tick == HALF_TICK_LAST) || (s1_q.epoch_tick == EPOCH_TICK_LAST));
-  assign epoch_end = code_carry && (s1_q.epoch_tick == EPOCH_TICK_LAST);
-  assign dump = s1_alive && epoch_end && s1_q.end_next;
+      ((s1_context.epoch_tick == HALF_TICK_LAST) || (s1_context.epoch_tick == EPOCH_TICK_LAST));
+  assign epoch_end = code_carry && (s1_context.epoch_tick == EPOCH_TICK_LAST);
+  assign dump = s1_alive && epoch_end && s1_context.end_next;
 
   assign dump_valid = dump;
   assign dump_slot = s1_slot_q;
   // Epoch count after the dump, which is the tag of the closing integration
   // and of the loop updates computed from it
-  assign dump_epoch = (s1_q.epoch == EPOCH_LAST) ? '0 : s1_q.epoch + 1'b1;
+  assign dump_epoch = (s1_context.epoch == EPOCH_LAST) ? '0 : s1_context.epoch + 1'b1;
 
   // Carrier phase, low words
-  assign b1c_phase_sum = {1'b0, s1_q.b1c.phase} + {1'b0, s1_q.b1c.freq};
-  assign b1i_phase_sum = {1'b0, s1_q.b1i.phase} + {1'b0, s1_q.b1i.freq};
+  assign b1c_phase_sum = {1'b0, s1_context.b1c.phase} + {1'b0, s1_context.b1c.freq};
+  assign b1i_phase_sum = {1'b0, s1_context.b1i.phase} + {1'b0, s1_context.b1i.freq};
 
   // Tick neighbours, for the update and the E and L positions
-  assign ticks_last = code_ticks_last(s1_q.mode);
-  assign tick_up = (s1_q.tick == ticks_last) ? '0 : s1_q.tick + 1'b1;
-  assign tick_down = (s1_q.tick == '0) ? ticks_last : s1_q.tick - 1'b1;
-  assign epoch_tick_up = (s1_q.epoch_tick == EPOCH_TICK_LAST) ? '0 : s1_q.epoch_tick + 1'b1;
-  assign epoch_tick_down = (s1_q.epoch_tick == '0) ? EPOCH_TICK_LAST : s1_q.epoch_tick - 1'b1;
+  assign ticks_last = code_ticks_last(s1_context.mode);
+  assign tick_up = (s1_context.tick == ticks_last) ? '0 : s1_context.tick + 1'b1;
+  assign tick_down = (s1_context.tick == '0) ? ticks_last : s1_context.tick - 1'b1;
+  assign epoch_tick_up = (s1_context.epoch_tick == EPOCH_TICK_LAST) ? '0 :
+      s1_context.epoch_tick + 1'b1;
+  assign epoch_tick_down = (s1_context.epoch_tick == '0) ? EPOCH_TICK_LAST :
+      s1_context.epoch_tick - 1'b1;
 
   // The written phases go into force at the start sample
-  assign wipe_now = s1_start_q ? phase[s1_slot_q] : s1_q.wipe;
+  assign wipe_now = s1_start_q ? phase[s1_slot_q] : s1_context.wipe;
 
   // Carrier table index with the shared dither
-  assign b1c_carrier = CARRIER_IDX_W'((s1_q.b1c.phase[PHASE_W-1:DITHER_SHIFT] +
-                                       CARRIER_SUM_W'(s1_q.dither)) >> CARRIER_LOW_W);
-  assign b1i_carrier = CARRIER_IDX_W'((s1_q.b1i.phase[PHASE_W-1:DITHER_SHIFT] +
-                                       CARRIER_SUM_W'(s1_q.dither)) >> CARRIER_LOW_W);
+  assign b1c_carrier = CARRIER_IDX_W'((s1_context.b1c.phase[PHASE_W-1:DITHER_SHIFT] +
+                                       CARRIER_SUM_W'(s1_context.dither)) >> CARRIER_LOW_W);
+  assign b1i_carrier = CARRIER_IDX_W'((s1_context.b1i.phase[PHASE_W-1:DITHER_SHIFT] +
+                                       CARRIER_SUM_W'(s1_context.dither)) >> CARRIER_LOW_W);
 
   // E and L offsets only touch the top bits of the fraction, so the carry and
   // borrow come from those bits alone
-  assign b1i_early_sum = {1'b0, s1_q.frac[FRAC_W-1-:B1I_OFFSET_W]} +
-      (B1I_OFFSET_W + 1)'(s1_q.spacing_b1i);
-  assign b1i_late_borrow = (B1I_OFFSET_W + 1)'(s1_q.frac[FRAC_W-1-:B1I_OFFSET_W]) <
-      (B1I_OFFSET_W + 1)'(s1_q.spacing_b1i);
-  assign b1c_early_sum = {1'b0, s1_q.frac[FRAC_W-1-:B1C_OFFSET_W]} + s1_q.spacing_b1c;
-  assign b1c_late_borrow = SPACING_W'(s1_q.frac[FRAC_W-1-:B1C_OFFSET_W]) < s1_q.spacing_b1c;
-  assign b1c_tick_e = b1c_early_sum[B1C_OFFSET_W] ? tick_up : s1_q.tick;
-  assign b1c_tick_l = b1c_late_borrow ? tick_down : s1_q.tick;
+  assign b1i_early_sum = {1'b0, s1_context.frac[FRAC_W-1-:B1I_OFFSET_W]} +
+      (B1I_OFFSET_W + 1)'(s1_context.spacing_b1i);
+  assign b1i_late_borrow = (B1I_OFFSET_W + 1)'(s1_context.frac[FRAC_W-1-:B1I_OFFSET_W]) <
+      (B1I_OFFSET_W + 1)'(s1_context.spacing_b1i);
+  assign b1c_early_sum = {1'b0, s1_context.frac[FRAC_W-1-:B1C_OFFSET_W]} + s1_context.spacing_b1c;
+  assign b1c_late_borrow = SPACING_W'(s1_context.frac[FRAC_W-1-:B1C_OFFSET_W]) <
+      s1_context.spacing_b1c;
+  assign b1c_tick_e = b1c_early_sum[B1C_OFFSET_W] ? tick_up : s1_context.tick;
+  assign b1c_tick_l = b1c_late_borrow ? tick_down : s1_context.tick;
 
   // BOC(6,1) sign from floor(6 f / 2^32)
-  assign boc6_sum = {1'b0, s1_q.frac, 2'b0} + {2'b0, s1_q.frac, 1'b0};
+  assign boc6_sum = {1'b0, s1_context.frac, 2'b0} + {2'b0, s1_context.frac, 1'b0};
+
+  // Delay residual of the context after the dump sample, 14 f - 2 (Phi_C - Phi_I) + 2^31.
+  // A half-cycle step applied at the dump drops out, since twice 2^31 is 0 modulo 2^32.
+  assign delay_resid = (s1_context.frac << 4) - (s1_context.frac << 1) -
+      ((s1_context.b1c.phase - s1_context.b1i.phase) << 1) + {1'b1, {(PHASE_W - 1) {1'b0}}};
 
   always_comb begin
     record = '0;
     record.channel = FIRST_CHANNEL + CHAN_W'(s1_slot_q);
     record.slot = s1_slot_q;
     record.gen = s1_gen_q;
-    record.mode = s1_q.mode;
+    record.mode = s1_context.mode;
     record.active = s1_alive;
-    record.load = s1_alive && (s1_start_q || s1_q.push.due);
-    record.push = s1_alive && !s1_start_q && s1_q.push.due;
-    record.push_last = s1_q.push.last;
-    record.push_half = s1_q.push.half;
-    record.push_epoch = s1_q.push.epoch;
-    record.push_wipe = s1_q.push.wipe;
+    record.load = s1_alive && (s1_start_q || s1_context.push.due);
+    record.push = s1_alive && !s1_start_q && s1_context.push.due;
+    record.push_last = s1_context.push.last;
+    record.push_half = s1_context.push.half;
+    record.push_epoch = s1_context.push.epoch;
+    record.push_wipe = s1_context.push.wipe;
     record.i = sample_i;
     record.q = sample_q;
     record.b1c_carrier = b1c_carrier;
     record.b1i_carrier = b1i_carrier;
-    record.b1i_chip_e = b1i_early_sum[B1I_OFFSET_W] ? epoch_tick_up : s1_q.epoch_tick;
-    record.b1i_chip_p = s1_q.epoch_tick;
-    record.b1i_chip_l = b1i_late_borrow ? epoch_tick_down : s1_q.epoch_tick;
+    record.b1i_chip_e = b1i_early_sum[B1I_OFFSET_W] ? epoch_tick_up : s1_context.epoch_tick;
+    record.b1i_chip_p = s1_context.epoch_tick;
+    record.b1i_chip_l = b1i_late_borrow ? epoch_tick_down : s1_context.epoch_tick;
     record.b1c_chip_e = b1c_tick_e[TICK_W-1:1];
-    record.b1c_chip_p = s1_q.tick[TICK_W-1:1];
+    record.b1c_chip_p = s1_context.tick[TICK_W-1:1];
     record.b1c_chip_l = b1c_tick_l[TICK_W-1:1];
     record.boc_e = b1c_tick_e[0];
-    record.boc_p = s1_q.tick[0];
+    record.boc_p = s1_context.tick[0];
     record.boc_l = b1c_tick_l[0];
     record.boc6_p = boc6_sum[FRAC_W];
-    record.prbs = s1_q.prbs[0];
+    record.prbs = s1_context.prbs[0];
 
     // Words of the closing push. The context already holds the words and
     // length that the closing dump put in force.
-    if (record.push && s1_q.push.last) begin
-      record.in_force.b1c_freq = s1_q.push.b1c_freq;
-      record.in_force.b1i_freq = s1_q.push.b1i_freq;
-      record.in_force.code_freq = s1_q.push.code_freq;
-      record.in_force.slew_rate = signed'(s1_q.push.applied.slew_rate);
-      record.in_force.slew_count = s1_q.push.applied.slew_count;
-      record.in_force.step_b1c = s1_q.push.applied.step_b1c;
-      record.in_force.step_b1i = s1_q.push.applied.step_b1i;
-      record.in_force.next_b1c_freq = s1_q.b1c.freq;
-      record.in_force.next_b1i_freq = s1_q.b1i.freq;
-      record.in_force.next_epochs = s1_q.epochs_cur;
+    if (record.push && s1_context.push.last) begin
+      record.in_force.b1c_freq = s1_context.push.b1c_freq;
+      record.in_force.b1i_freq = s1_context.push.b1i_freq;
+      record.in_force.code_freq = s1_context.push.code_freq;
+      record.in_force.slew_rate = signed'(s1_context.push.applied.slew_rate);
+      record.in_force.slew_count = s1_context.push.applied.slew_count;
+      record.in_force.step_b1c = s1_context.push.applied.step_b1c;
+      record.in_force.step_b1i = s1_context.push.applied.step_b1i;
+      record.in_force.next_b1c_freq = s1_context.b1c.freq;
+      record.in_force.next_b1i_freq = s1_context.b1i.freq;
+      record.in_force.next_epochs = s1_context.epochs_cur;
+      record.in_force.delay_resid = signed'(delay_resid);
     end
   end
 
@@ -303,7 +370,7 @@ module lnt_nco_lane
 
   always_ff @(posedge clk) begin
     if (s1_valid_q) begin
-      s2_q <= s1_q;
+      s2_q <= s1_context;
       s2_slot_q <= s1_slot_q;
       s2_gen_q <= s1_gen_q;
       s2_alive_q <= s1_alive;
@@ -443,24 +510,9 @@ module lnt_nco_lane
   assign wb_slot = s3_slot_q;
   assign wb_slewing = write_back.slew_count != '0;
 
-  // The write-back owns the write port, and the host takes the cycles it leaves
-  assign host_wr_grant = host_wr_en && !s3_valid_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
-        context_q[s] <= '0;
-      end
-    end else if (s3_alive) begin
-      context_q[s3_slot_q] <= write_back;
-    end else if (host_wr_grant) begin
-      context_q[host_wr_slot] <= host_wr_data;
-    end
-  end
-
   // Epoch latch, the context as written back
   assign latch_valid = s3_valid_q && s3_latch_q;
-  assign latch_slot  = s3_slot_q;
+  assign latch_slot = s3_slot_q;
 
   always_comb begin
     latch_data = '0;

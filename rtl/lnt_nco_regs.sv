@@ -1,6 +1,6 @@
 // NCO register window, 256 bytes a channel. Staging and shadow registers are
-// flops here and in the shadow unit. A GO copies the staged context into the
-// stopped slot's entry through a free cycle of the lane's write port, and a
+// flops here and in the shadow unit. A GO hands a copy of the channel's
+// staging registers to the start checks and answers when they are done, and a
 // read of NCO_B1C_PHASE snapshots the live entry through a free read cycle.
 module lnt_nco_regs
   import lnt_pkg::*;
@@ -20,13 +20,8 @@ module lnt_nco_regs
     output reg_data_t                  rsp_rdata,
     output logic                       rsp_error,
 
-    // Configuration
-    input logic                         track_en,
-    input chan_cfg_t [NUM_CHANNELS-1:0] chan_cfg,
-    input logic      [NUM_CHANNELS-1:0] b1i_ok,
-    input logic      [NUM_CHANNELS-1:0] pilot_ok,
-    input logic      [NUM_CHANNELS-1:0] data_ok,
-    input logic      [      FREQ_W-1:0] f_tick,
+    // Slew limit
+    input logic [FREQ_W-1:0] f_tick,
 
     // Channel state
     input run_e    [NUM_CHANNELS-1:0]            run_state,
@@ -37,15 +32,13 @@ module lnt_nco_regs
     input shadow_t [NUM_CHANNELS-1:0]            host_shadow,
 
     // Start and stop
-    output logic                go_valid,
-    output logic  [ CHAN_W-1:0] go_channel,
-    output mode_e               go_mode,
-    output logic  [ TICK_W-1:0] go_tick,
-    output logic  [INDEX_W-1:0] go_index,
-    output logic  [ FREQ_W-1:0] go_b1c_freq,
-    output logic  [ FREQ_W-1:0] go_b1i_freq,
-    output logic                stop_valid,
-    output logic  [ CHAN_W-1:0] stop_channel,
+    output logic                  go_valid,
+    output logic     [CHAN_W-1:0] go_channel,
+    output staging_t              go_staging,
+    input  logic                  go_done,
+    input  logic                  go_refused,
+    output logic                  stop_valid,
+    output logic     [CHAN_W-1:0] stop_channel,
 
     // Shadow registers and commits
     output logic                     shd_wr_en,
@@ -57,14 +50,11 @@ module lnt_nco_regs
     output fields_t                  commit_fields,
     output logic                     commit_stale,
 
-    // Context arrays of the lanes
+    // Read port of the lanes' context arrays
     output logic     [NUM_ENGINES-1:0] ctx_rd_en,
-    output logic     [     SLOT_W-1:0] ctx_slot,
+    output logic     [     SLOT_W-1:0] ctx_rd_slot,
     input  logic     [NUM_ENGINES-1:0] ctx_rd_grant,
-    input  context_t [NUM_ENGINES-1:0] ctx_rd_data,
-    output logic     [NUM_ENGINES-1:0] ctx_wr_en,
-    output context_t                   ctx_wr_data,
-    input  logic     [NUM_ENGINES-1:0] ctx_wr_grant
+    input  context_t [NUM_ENGINES-1:0] ctx_rd_data
 );
 
   localparam int unsigned OFFSET_W = $clog2(NCO_STRIDE);
@@ -75,21 +65,12 @@ module lnt_nco_regs
   localparam int unsigned STATUS_PENDING_LSB = 4;
   localparam int unsigned STATUS_GEN_LSB = 16;
 
-  // floor(E / 20) as (E * 52429) >> 20, exact for every 15-bit E
-  localparam int unsigned EPOCH_RECIP = 52429;
-  localparam int unsigned EPOCH_RECIP_SHIFT = 20;
-  localparam int unsigned EPOCH_PRODUCT_W = EPOCH_W + 16;
-  localparam int unsigned EPOCH_QUOTIENT_W = EPOCH_PRODUCT_W - EPOCH_RECIP_SHIFT;
-  localparam int unsigned TICK_QUOTIENT_W = 4;
-
   typedef enum logic [2:0] {
     REGS_IDLE = 3'd0,
     REGS_DECODE = 3'd1,
-    REGS_GO_PREP = 3'd2,
-    REGS_GO_CHECK = 3'd3,
-    REGS_GO_WRITE = 3'd4,
-    REGS_SNAP = 3'd5,
-    REGS_LIVE = 3'd6
+    REGS_GO = 3'd2,
+    REGS_SNAP = 3'd3,
+    REGS_LIVE = 3'd4
   } regs_e;
 
   // Live values of one channel, as taken by a snapshot
@@ -115,13 +96,6 @@ module lnt_nco_regs
   reg_data_t rsp_rdata_q;
 
   staging_t [NUM_CHANNELS-1:0] staging_q;
-  staging_t staged_q;
-  mode_e mode_q;
-  logic [SPACING_W-1:0] spacing_b1i_q;
-  logic [SPACING_W-1:0] spacing_b1c_q;
-  logic [EPOCH_QUOTIENT_W-1:0] epoch_quotient_q;
-  logic [TICK_QUOTIENT_W-1:0] tick_quotient_q;
-  context_t start_context_q;
   logic snap_valid_q;
   snapshot_t snap_q;
 
@@ -131,13 +105,6 @@ module lnt_nco_regs
   logic late_sel;
   logic slewing_sel;
   fields_t pending_sel;
-  logic b1i_ok_sel;
-  logic pilot_ok_sel;
-  logic data_ok_sel;
-  mode_e mode_sel;
-  logic [SPACING_W-1:0] spacing_b1i_sel;
-  logic [SPACING_W-1:0] spacing_b1c_sel;
-  logic wr_grant_sel;
   logic rd_grant_sel;
   snapshot_t rd_snap_sel;
   logic [ENGINE_W-1:0] lane;
@@ -158,7 +125,6 @@ module lnt_nco_regs
   fields_t fields;
   logic [GEN_W-1:0] commit_gen;
   logic channel_running;
-  logic channel_starting;
   logic slew_refused;
   logic [FREQ_W-1:0] slew_magnitude;
   logic snap_hit;
@@ -166,15 +132,6 @@ module lnt_nco_regs
   reg_data_t status;
   reg_data_t live_value;
   logic [1:0] run_code;
-
-  // GO checks
-  logic [EPOCH_QUOTIENT_W-1:0] epoch_quotient;
-  logic [TICK_QUOTIENT_W-1:0] tick_quotient;
-  logic [EPOCH_MOD_W-1:0] epoch_mod;
-  logic [EPOCH_MOD_W-1:0] epoch_mod_10;
-  logic [EPOCH_TICK_W-1:0] epoch_tick;
-  logic go_refused;
-  context_t start_context;
 
   // Request capture
   assign req_ready = state_q == REGS_IDLE;
@@ -203,12 +160,6 @@ module lnt_nco_regs
     late_sel = 1'b0;
     slewing_sel = 1'b0;
     pending_sel = '0;
-    b1i_ok_sel = 1'b0;
-    pilot_ok_sel = 1'b0;
-    data_ok_sel = 1'b0;
-    mode_sel = MODE_OFF;
-    spacing_b1i_sel = '0;
-    spacing_b1c_sel = '0;
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
       if (channel_q == CHAN_W'(c)) begin
         staging = staging_q[c];
@@ -218,23 +169,15 @@ module lnt_nco_regs
         late_sel = start_late[c];
         slewing_sel = slewing[c];
         pending_sel = pending_fields[c];
-        b1i_ok_sel = b1i_ok[c];
-        pilot_ok_sel = pilot_ok[c];
-        data_ok_sel = data_ok[c];
-        mode_sel = chan_cfg[c].mode;
-        spacing_b1i_sel = chan_cfg[c].spacing_b1i;
-        spacing_b1c_sel = chan_cfg[c].spacing_b1c;
       end
     end
   end
 
   always_comb begin
-    wr_grant_sel = 1'b0;
     rd_grant_sel = 1'b0;
     rd_snap_sel  = '0;
     for (int unsigned e = 0; e < NUM_ENGINES; e++) begin
       if (lane == ENGINE_W'(e)) begin
-        wr_grant_sel = ctx_wr_grant[e];
         rd_grant_sel = ctx_rd_grant[e];
         rd_snap_sel = '{
             channel: channel_q,
@@ -270,7 +213,6 @@ module lnt_nco_regs
   assign fields = wdata_q[COMMIT_FIELDS_LSB+:NUM_FIELDS];
   assign commit_gen = wdata_q[COMMIT_GEN_LSB+:GEN_W];
   assign channel_running = run_sel == RUN_RUNNING;
-  assign channel_starting = run_sel inside {RUN_QUEUED, RUN_REQUEST, RUN_ARMED};
   assign slew_magnitude = wdata_q[FREQ_W-1] ? (~wdata_q + 1'b1) : wdata_q;
   assign slew_refused = (offset_q == NCO_SHD_SLEW_RATE) && (slew_magnitude > (f_tick >> 1));
   assign snap_hit = snap_valid_q && (snap_q.channel == channel_q) && (offset_q != NCO_B1C_PHASE);
@@ -333,66 +275,6 @@ module lnt_nco_regs
     endcase
   end
 
-  // GO preparation, quotients first and remainders with the checks a cycle later
-  assign epoch_quotient = EPOCH_QUOTIENT_W'((EPOCH_PRODUCT_W'(staged_q.epoch) *
-                                             EPOCH_PRODUCT_W'(EPOCH_RECIP)) >> EPOCH_RECIP_SHIFT);
-
-  always_comb begin
-    tick_quotient = '0;
-    for (int unsigned k = 1; k < PRIMARY_EPOCHS; k++) begin
-      if (staged_q.code_tick >= TICK_W'(k * TICKS_B1I)) begin
-        tick_quotient = TICK_QUOTIENT_W'(k);
-      end
-    end
-  end
-
-  assign epoch_mod = EPOCH_MOD_W'(staged_q.epoch - EPOCH_W'(epoch_quotient_q) * EPOCH_W'(EPOCH_MOD));
-  assign epoch_mod_10 = (epoch_mod >= EPOCH_MOD_W'(PRIMARY_EPOCHS)) ?
-      epoch_mod - EPOCH_MOD_W'(PRIMARY_EPOCHS) : epoch_mod;
-  assign epoch_tick = EPOCH_TICK_W'(staged_q.code_tick -
-                                    TICK_W'(tick_quotient_q) * TICK_W'(TICKS_B1I));
-
-  always_comb begin
-    go_refused = !track_en || (mode_q == MODE_OFF) || (mode_q > MODE_JOINT) ||
-        channel_starting || (staged_q.code_tick > code_ticks_last(mode_q)) ||
-        (staged_q.epoch > EPOCH_LAST);
-    if (mode_has_b1c(mode_q) && (epoch_mod_10 != EPOCH_MOD_W'(tick_quotient_q))) begin
-      go_refused = 1'b1;
-    end
-    if (mode_has_b1i_data(mode_q) && !b1i_ok_sel) begin
-      go_refused = 1'b1;
-    end
-    if (mode_has_b1c(mode_q) && !pilot_ok_sel) begin
-      go_refused = 1'b1;
-    end
-    if ((mode_q == MODE_B1C_DATA_PILOT) && !data_ok_sel) begin
-      go_refused = 1'b1;
-    end
-  end
-
-  // Context of the start sample
-  always_comb begin
-    start_context = '0;
-    start_context.mode = mode_q;
-    start_context.spacing_b1i = spacing_b1i_q;
-    start_context.spacing_b1c = spacing_b1c_q;
-    start_context.b1c.phase = staged_q.b1c_phase;
-    start_context.b1c.freq = staged_q.b1c_freq;
-    start_context.b1i.phase = staged_q.b1i_phase;
-    start_context.b1i.freq = staged_q.b1i_freq;
-    start_context.tick = staged_q.code_tick;
-    start_context.epoch_tick = epoch_tick;
-    start_context.frac = staged_q.code_frac;
-    start_context.code_freq = staged_q.code_freq;
-    start_context.code_rate = staged_q.code_freq;
-    start_context.epoch = staged_q.epoch;
-    start_context.epoch_mod = epoch_mod;
-    start_context.dither = DITHER_SEED ^ (DITHER_W'(channel_q) << 8);
-    start_context.prbs = PRBS_SEED ^ PRBS_W'(channel_q);
-    start_context.epochs_cur = EPOCHS_W'(1);
-    start_context.end_next = 1'b1;
-  end
-
   // Access sequence
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -426,7 +308,7 @@ module lnt_nco_regs
               rsp_valid_q <= 1'b1;
               state_q <= REGS_IDLE;
             end else begin
-              state_q <= REGS_GO_PREP;
+              state_q <= REGS_GO;
             end
           end else if (write_q && is_commit) begin
             rsp_valid_q <= 1'b1;
@@ -447,23 +329,10 @@ module lnt_nco_regs
           end
         end
 
-        REGS_GO_PREP: begin
-          state_q <= REGS_GO_CHECK;
-        end
-
-        REGS_GO_CHECK: begin
-          if (go_refused) begin
+        REGS_GO: begin
+          if (go_done) begin
             rsp_valid_q <= 1'b1;
-            rsp_error_q <= 1'b1;
-            state_q <= REGS_IDLE;
-          end else begin
-            state_q <= REGS_GO_WRITE;
-          end
-        end
-
-        REGS_GO_WRITE: begin
-          if (wr_grant_sel) begin
-            rsp_valid_q <= 1'b1;
+            rsp_error_q <= go_refused;
             state_q <= REGS_IDLE;
           end
         end
@@ -519,23 +388,6 @@ module lnt_nco_regs
     end
   end
 
-  // Copies for a GO
-  always_ff @(posedge clk) begin
-    if (state_q == REGS_DECODE) begin
-      staged_q <= staging;
-      mode_q <= mode_sel;
-      spacing_b1i_q <= spacing_b1i_sel;
-      spacing_b1c_q <= spacing_b1c_sel;
-    end
-    if (state_q == REGS_GO_PREP) begin
-      epoch_quotient_q <= epoch_quotient;
-      tick_quotient_q  <= tick_quotient;
-    end
-    if (state_q == REGS_GO_CHECK) begin
-      start_context_q <= start_context;
-    end
-  end
-
   // Snapshot
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -550,13 +402,10 @@ module lnt_nco_regs
       !go_bit;
   assign stop_channel = channel_q;
 
-  assign go_valid = (state_q == REGS_GO_WRITE) && wr_grant_sel;
+  // A GO takes a copy of the staging registers, held until the checks are done
+  assign go_valid = state_q == REGS_GO;
   assign go_channel = channel_q;
-  assign go_mode = start_context_q.mode;
-  assign go_tick = start_context_q.tick;
-  assign go_index = staged_q.start_index;
-  assign go_b1c_freq = start_context_q.b1c.freq;
-  assign go_b1i_freq = start_context_q.b1i.freq;
+  assign go_staging = staging;
 
   assign shd_wr_en = (state_q == REGS_DECODE) && mapped && write_q && is_shadow && !slew_refused;
   assign shd_wr_channel = channel_q;
@@ -581,19 +430,14 @@ module lnt_nco_regs
   assign commit_channel = channel_q;
   assign commit_fields = fields;
 
-  // Context ports
+  // Snapshot read
   always_comb begin
     ctx_rd_en = '0;
-    ctx_wr_en = '0;
     if (state_q == REGS_SNAP) begin
       ctx_rd_en[lane] = 1'b1;
     end
-    if (state_q == REGS_GO_WRITE) begin
-      ctx_wr_en[lane] = 1'b1;
-    end
   end
 
-  assign ctx_slot = slot;
-  assign ctx_wr_data = start_context_q;
+  assign ctx_rd_slot = slot;
 
 endmodule

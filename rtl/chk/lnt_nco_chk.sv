@@ -9,6 +9,7 @@ module lnt_nco_chk
     // Schedule
     input logic smp_ready,
     input logic take,
+    input logic [INDEX_W-1:0] take_index,
     input logic rd_valid,
     input logic [SLOT_W-1:0] rd_slot,
     input logic signed [SAMPLE_W-1:0] round_i,
@@ -37,10 +38,25 @@ module lnt_nco_chk
     input logic              code_ack,
 
     // Context write ports
-    input logic [NUM_ENGINES-1:0] ctx_wr_grant,
-    input logic                   go_valid,
-    input logic [     CHAN_W-1:0] go_channel,
-    input logic                   track_en,
+    input logic     [NUM_ENGINES-1:0] ctx_wr_grant,
+    input logic                       go_valid,
+    input logic     [     CHAN_W-1:0] go_channel,
+    input logic     [    INDEX_W-1:0] go_index,
+    // only the fields a handoff sets are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input context_t                   ctx_wr_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                       track_en,
+
+    // Host GO and sequencer handoff at the start checks
+    input logic                   host_go_valid,
+    input logic     [        1:0] go_state,
+    input logic                   go_handoff,
+    input logic                   handoff_valid,
+    input logic                   handoff_ready,
+    input logic                   handoff_refused,
+    input handoff_t               handoff_start,
+    input logic     [INDEX_W-1:0] handoff_index,
 
     // Sequencer levels and stops
     input logic [NUM_CHANNELS-1:0][1:0] chanctl_run,
@@ -72,6 +88,7 @@ module lnt_nco_chk
   localparam int unsigned COUNT_W = 2;
   localparam logic [COUNT_W-1:0] ONE_RECORD = 2'd1;
   localparam logic [EVENT_INC_W-1:0] ONE_EVENT = 2'd1;
+  localparam logic [1:0] GO_STATE_IDLE = 2'd0;
 
   logic [CYCLE_W-1:0] since_take_q;
   logic round_seen_q;
@@ -88,6 +105,7 @@ module lnt_nco_chk
   logic hs_dump_q;
   logic hs_loop_q;
   logic hs_code_q;
+  logic [INDEX_W-1:0] taken_index_q;
   logic loop_fields_open_q;
   logic [CHAN_W-1:0] loop_fields_channel_q;
 
@@ -277,6 +295,60 @@ module lnt_nco_chk
   // A GO writes one context entry
   a_go_one_write :
   assert property (disable iff (!rst_n) go_valid |-> $onehot(ctx_wr_grant));
+
+  // Host GO and handoff share the start checks, and the host goes first
+  a_host_first :
+  assert property (disable iff (!rst_n) go_state == GO_STATE_IDLE && host_go_valid |=>
+      go_state != GO_STATE_IDLE && !go_handoff);
+
+  a_handoff_taken :
+  assert property (disable iff (!rst_n)
+      go_state == GO_STATE_IDLE && !host_go_valid && handoff_valid |=>
+      go_state != GO_STATE_IDLE && go_handoff);
+
+  a_handoff_held :
+  assert property (disable iff (!rst_n) handoff_valid && !handoff_ready |=>
+      handoff_valid && $stable(
+      handoff_start
+  ));
+
+  a_handoff_refused :
+  assert property (disable iff (!rst_n) handoff_refused |->
+      handoff_valid && handoff_ready && !go_valid);
+
+  a_handoff_ready_known :
+  assert property (disable iff (!rst_n) !$isunknown({handoff_ready, handoff_refused}));
+
+  // An accepted handoff starts its channel from the handed context, phases at 0
+  a_handoff_start :
+  assert property (disable iff (!rst_n) handoff_ready && !handoff_refused |->
+      go_valid && go_channel == handoff_start.channel && go_index == handoff_start.start &&
+      ctx_wr_data.b1c.phase == '0 && ctx_wr_data.b1i.phase == '0 &&
+      ctx_wr_data.b1c.freq == handoff_start.b1c_freq &&
+      ctx_wr_data.b1i.freq == handoff_start.b1i_freq &&
+      ctx_wr_data.code_freq == handoff_start.code_freq && ctx_wr_data.tick == handoff_start.tick &&
+      ctx_wr_data.frac == handoff_start.frac && ctx_wr_data.epoch == handoff_start.epoch);
+
+  // I of a handoff is the index of the latest sample taken
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken_index_q <= '0;
+    end else if (take) begin
+      taken_index_q <= take_index;
+    end
+  end
+
+  a_handoff_index :
+  assert property (disable iff (!rst_n) round_seen_q |-> handoff_index == taken_index_q);
+
+  c_handoff :
+  cover property (disable iff (!rst_n) handoff_ready && !handoff_refused);
+
+  c_handoff_refused :
+  cover property (disable iff (!rst_n) handoff_refused);
+
+  c_handoff_waits_for_host :
+  cover property (disable iff (!rst_n) go_state == GO_STATE_IDLE && host_go_valid && handoff_valid);
 
   // Loop fields and their commit come for one channel at a time
   always_ff @(posedge clk) begin

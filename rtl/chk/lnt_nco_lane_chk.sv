@@ -1,7 +1,8 @@
 // Assertions on one NCO lane. Every write-back is the context read two
 // stages earlier advanced by exactly one sample, words, slews and steps
 // change only at the slot's dump, and a closing push reports the words of
-// the integration it closes.
+// the integration it closes. A live slot never reads an unwritten or collided
+// word of the context RAM, and nothing unknown leaves the lane.
 module lnt_nco_lane_chk
   import lnt_pkg::*;
   import lnt_nco_pkg::*;
@@ -11,6 +12,14 @@ module lnt_nco_lane_chk
 
     input logic [NUM_SLOTS-1:0][GEN_W-1:0] gen,
 
+    // Context RAM ports
+    input logic                  ram_wr_enable,
+    input logic     [SLOT_W-1:0] ram_wr_addr,
+    input context_t              ram_wr_data,
+    input logic                  ram_rd_enable,
+    input logic     [SLOT_W-1:0] ram_rd_addr,
+    input logic                  read_known,
+
     // Stage 1
     input logic                     s1_valid,
     input logic                     s1_alive,
@@ -19,6 +28,7 @@ module lnt_nco_lane_chk
     input logic                     s1_start,
     input context_t                 s1_context,
     input logic                     dump,
+    input logic     [  EPOCH_W-1:0] dump_epoch,
     input shadow_t  [NUM_SLOTS-1:0] pending,
     input fields_t  [NUM_SLOTS-1:0] pending_fields,
 
@@ -29,20 +39,25 @@ module lnt_nco_lane_chk
     input context_t              write_back,
 
     // Host port
-    input logic host_wr_en,
-    input logic host_wr_grant,
-    input logic host_rd_grant,
-    input logic rd_valid,
+    input logic                  host_wr_en,
+    input logic                  host_wr_grant,
+    input logic                  host_rd_en,
+    input logic     [SLOT_W-1:0] host_rd_slot,
+    input logic                  host_rd_grant,
+    input context_t              host_rd_data,
+    input logic                  rd_valid,
+
+    // Epoch latch
+    input logic   latch_valid,
+    input latch_t latch_data,
 
     // Slot record
-    input logic                slot_valid,
-    input logic   [SLOT_W-1:0] slot_index,
-    input logic                slot_push,
-    input logic                slot_push_last,
-    input force_t              slot_force
+    input logic  slot_valid,
+    input slot_t slot_record
 );
 
   localparam int unsigned STAGES = 2;
+  localparam int unsigned HOST_READ_WAIT = ROUND_CYCLES + 1;
   localparam longint unsigned HALF_CYCLE = 64'h8000_0000;
 
   typedef struct packed {
@@ -69,6 +84,9 @@ module lnt_nco_lane_chk
   words_t [NUM_SLOTS-1:0] running_q;
   words_t [NUM_SLOTS-1:0] closed_q;
   logic [NUM_SLOTS-1:0][EPOCHS_W-1:0] next_epochs_q;
+  logic [NUM_SLOTS-1:0][31:0] resid_q;
+  logic [31:0] code_delay;
+  logic [31:0] subcarrier_delay;
   words_t running_base;
   applied_t applied_expected;
   words_t closed_seen;
@@ -84,9 +102,18 @@ module lnt_nco_lane_chk
   logic half_boundary;
   logic [DITHER_W-1:0] dither_expected;
   logic [PRBS_W-1:0] prbs_expected;
+  logic [SLOT_W-1:0] slot_index;
+  logic slot_push;
+  logic slot_push_last;
+  force_t slot_force;
 
   default clocking cb @(posedge clk);
   endclocking
+
+  assign slot_index = slot_record.slot;
+  assign slot_push = slot_record.push;
+  assign slot_push_last = slot_record.push_last;
+  assign slot_force = slot_record.in_force;
 
   // The checker's own copy of the slot as read, carried to the write-back
   always_ff @(posedge clk) begin
@@ -174,6 +201,7 @@ module lnt_nco_lane_chk
       running_q <= '0;
       closed_q <= '0;
       next_epochs_q <= '0;
+      resid_q <= '0;
     end else if (s3_alive) begin
       running_q[t3.slot] <= running_base;
       if (t3.dump) begin
@@ -185,9 +213,16 @@ module lnt_nco_lane_chk
             applied: applied_expected
         };
         next_epochs_q[t3.slot] <= write_back.epochs_cur;
+        resid_q[t3.slot] <= code_delay - subcarrier_delay;
       end
     end
   end
+
+  // c and s of "Combined delay" modulo 2^32 for the context after the dump
+  // sample, where only 14 f remains of c
+  assign code_delay = 32'(64'(write_back.frac) * 64'd14);
+  assign subcarrier_delay = 32'((64'(write_back.b1c.phase) - 64'(write_back.b1i.phase)) * 64'd2 -
+                                HALF_CYCLE);
 
   assign closed_seen = '{
           b1c_freq: slot_force.b1c_freq,
@@ -208,6 +243,10 @@ module lnt_nco_lane_chk
       slot_force.next_b1c_freq == running_q[slot_index].b1c_freq &&
       slot_force.next_b1i_freq == running_q[slot_index].b1i_freq &&
       slot_force.next_epochs == next_epochs_q[slot_index]);
+
+  a_closing_delay_resid :
+  assert property (disable iff (!rst_n) slot_valid && slot_push && slot_push_last |->
+      unsigned'(slot_force.delay_resid) == resid_q[slot_index]);
 
   a_applied_kept :
   assert property (disable iff (!rst_n) s3_alive && !t3.dump && !t3.start |->
@@ -291,7 +330,57 @@ module lnt_nco_lane_chk
   assert property (disable iff (!rst_n) host_wr_grant |-> host_wr_en && !s3_valid);
 
   a_free_read :
-  assert property (disable iff (!rst_n) host_rd_grant |-> !rd_valid);
+  assert property (disable iff (!rst_n) host_rd_grant |-> $past(
+      host_rd_en && ram_rd_enable && !rd_valid && (ram_rd_addr == host_rd_slot)
+  ));
+
+  // The host holds its read until the grant, which comes within a round
+  a_host_read_held :
+  assert property (disable iff (!rst_n) host_rd_grant |-> host_rd_slot == $past(host_rd_slot));
+
+  a_host_read_served :
+  assert property (disable iff (!rst_n) host_rd_en && !host_rd_grant |->
+      ##[1:HOST_READ_WAIT] host_rd_grant);
+
+  // Context RAM. A read of the word being written is undefined, so the host
+  // never reads that way and a live slot never uses such a read.
+  a_host_read_clean :
+  assert property (disable iff (!rst_n) host_rd_grant |-> $past(
+      !(ram_wr_enable && (ram_wr_addr == ram_rd_addr))
+  ));
+
+  a_live_read_known :
+  assert property (disable iff (!rst_n) s1_alive |-> s1_valid && read_known);
+
+  a_write_known :
+  assert property (disable iff (!rst_n) ram_wr_enable |-> !$isunknown(
+      ram_wr_addr
+  ) && !$isunknown(
+      ram_wr_data
+  ));
+
+  a_read_address_known :
+  assert property (disable iff (!rst_n) ram_rd_enable |-> !$isunknown(ram_rd_addr));
+
+  // Nothing unknown leaves the lane, also for slots never written
+  a_slot_record_known :
+  assert property (disable iff (!rst_n) slot_valid |-> !$isunknown(slot_record));
+
+  a_dump_known :
+  assert property (disable iff (!rst_n) dump |-> !$isunknown(dump_epoch));
+
+  a_latch_known :
+  assert property (disable iff (!rst_n) latch_valid |-> !$isunknown(latch_data));
+
+  a_host_read_known :
+  assert property (disable iff (!rst_n) host_rd_grant |-> !$isunknown(host_rd_data));
+
+  c_host_read_deferred :
+  cover property (disable iff (!rst_n) host_rd_en && !rd_valid && !host_rd_grant &&
+      ram_wr_enable && (ram_wr_addr == host_rd_slot));
+
+  c_start_write_meets_read :
+  cover property (disable iff (!rst_n) host_wr_grant && rd_valid && (ram_rd_addr == ram_wr_addr));
 
   c_step :
   cover property (disable iff (!rst_n) s3_alive && t3.fields[FIELD_STEP]);
