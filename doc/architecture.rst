@@ -92,10 +92,10 @@ Carrier tables
 --------------
 
 Sine and cosine are 3-bit signed values (-3 to 3) read from a 32-entry table
-addressed by the top five bits of the carrier phase plus a dither. Entry k holds
-round(3 cos(2 pi (k + 1/2)/32)) and likewise for the sine. The dither comes from
+addressed by the top five bits of the carrier phase plus a dither. The
+specification gives the 32 entries. The dither comes from
 a per-channel 16-bit LFSR that is loaded at channel start and stepped once per
-sample of that channel, and it spreads uniformly over one table step. Both
+sample of that channel, and it spreads uniformly over two table steps. Both
 carrier NCOs of a channel use the same dither value in a sample. The
 specification gives the LFSR polynomial and seed, and the model does the same.
 
@@ -103,8 +103,12 @@ We need the dither because near 0 Hz apparent Doppler the phase sits still and
 the same entry is read for thousands of samples. The PLL then cannot see an
 error smaller than half a table step. With an 8-phase table the B1C carrier
 could settle up to 1/16 cycle off, and since the subcarrier delay is taken from
-twice the carrier phase difference, this is a bias of T_s/8 (about 1.3 m). With
-dither the mean of the table output follows the true phase.
+twice the carrier phase difference, this is a bias of T_s/8 (about 1.3 m). With a two-step dither a parked carrier
+reads the mean of two neighbouring entries, so the table is chosen for those
+pair means, which lie within 0.7 degree of their angles. The residual bias is
+then below 0.002 cycle (0.004 T_s, 4 cm), for a correlation loss of 0.36 dB.
+The acquisition mixers have no dither and keep the rounded table
+round(3 cos(2 pi (k + 1/2)/32)).
 
 
 Clocks, resets and ports
@@ -302,7 +306,7 @@ instantiated through them.
        the three latch banks by channel, and the release of the banks
    * - lnt_integration_if
      - lnt_dump to lnt_disc
-     - Completed integrations, with the prompt half-sums for the FLL
+     - Completed integrations, with the early, prompt and late half-sums for the FLL
    * - lnt_disc_if
      - lnt_disc to lnt_loop and lnt_chan_seq
      - Discriminator outputs, magnitudes, C/N0 and lock metrics per
@@ -329,12 +333,12 @@ sample. In cycles 0 to 7 each engine serves slots 0 to 7, and channel = 8 x
 engine + slot. Because all three engines see the same sample in the same round,
 all 24 channels can be latched on the same sample at a measurement epoch.
 
-Each lane keeps its eight NCO contexts in a 1R1W flop array. The context of slot
-k is read in cycle k and written back L cycles later, where L is the depth of
-the NCO update. The two cycles of each round in which the write port is not
-busy with a write-back are the ones given to host and loop access. They move
-with L, so host access cannot collide with a write-back. The table shows the
-round for L = 2.
+Each lane keeps its eight NCO contexts in a 1R1W RAM (lnt_ram_1r1w, eight
+words of 687 bits). The context of slot k is read in cycle k, reaches the
+first update stage from the registered read port in cycle k+1 and is written
+back three cycles after its read. The cycles that a round leaves free on each
+port go to the host. Start writes take the free write cycles, and reads of the
+live NCO registers take the free read cycles.
 
 .. list-table::
    :header-rows: 1
@@ -342,28 +346,35 @@ round for L = 2.
 
    * - Cycle
      - Context read
-     - Context write (L = 2)
-     - Free write cycle
+     - Context write
+     - Host access
    * - 0
      - slot 0
+     - slot 7 of the previous round
      -
-     - host or loop
-   * - 1
-     - slot 1
+   * - 1 and 2
+     - slots 1 and 2
      -
-     - host or loop
-   * - 2 to 7
-     - slots 2 to 7
-     - slots 0 to 5
+     - start write
+   * - 3 to 7
+     - slots 3 to 7
+     - slots 0 to 4
      -
-   * - 8
+   * - 8 and 9
      -
-     - slot 6
-     -
-   * - 9
-     -
-     - slot 7
-     -
+     - slots 5 and 6
+     - live read
+
+A read of a word in the cycle it is written returns undefined data. A live
+read that would meet the write-back of its slot waits one cycle, and the host
+gets the data one cycle after the read. A slot read can only meet the start
+write of its own slot. The start advances the channel generation, so the slot
+is dropped in the first stage and the data is never used.
+
+The RAM has no reset. Each lane keeps a written flag per slot, which reset
+clears and the start write sets. A read of an unwritten slot, a collided read
+and a cycle without a read all give zeros, so a channel that was never started
+reads as zero and no unknown value leaves the lane.
 
 Pipeline
 --------
@@ -474,7 +485,7 @@ lnt_dump drains the three partial-sum FIFOs and adds half-epochs into the
 channel's integration of N epochs (1 to 20). Integration state is held in a
 1R1W RAM. Along the way it wipes off the secondary codes, the B1I NH code per
 epoch and the B1C pilot secondary code per 10 epochs once its phase is known.
-It keeps the prompt half-sums for the FLL and separately integrates the data
+It keeps the early, prompt and late half-sums for the FLL and separately integrates the data
 prompts over each symbol, the 20 ms B1I bit after NH sync and the 10 ms B1C data
 symbol. B1I symbols are kept as complex sums, so data can be recovered
 differentially in BPSK-like mode, where the B1I carrier phase is not tracked.
@@ -534,6 +545,8 @@ issues:
   otherwise;
 * the FLL discriminator from the cross and dot products of the two halves of
   each epoch, with a range of plus or minus 1 kHz;
+* the one-epoch FLL discriminator from consecutive one-epoch integrations, with
+  a range of plus or minus 250 Hz;
 * the normalized E-L envelope (abs(E) - abs(L)) / (abs(E) + abs(L)), with the
   ratio done by linear vectoring;
 * the coherent subcarrier discriminator, the angle of the B1I prompt
@@ -636,8 +649,9 @@ B1C modes are acquired on the B1C pilot, because a B1I search cannot give the
 
 lnt_chan_seq moves each channel through HANDOFF, PULL_IN and PLL_LOCK, and in
 joint mode on through SC_ENABLE and AMBIGUITY to COHERENT. PULL_IN runs the FLL
-and a wide DLL with one-epoch integrations and always makes one code correction
-from E-L averaged over a programmed number of epochs, applied as a slew. The
+and a wide DLL with one-epoch integrations, after a frequency-pull phase of an
+FLL alone, and makes a programmed number of code corrections, each from E-L
+averaged over a programmed number of epochs and applied as a slew. The
 correction is needed because a second-order DLL at its top bandwidth of 5 Hz
 alone takes about 430 ms to bring half a tick below T_s/2. The specification
 gives an epoch budget per state, and the budgets add up to less than 400 epochs.
@@ -817,14 +831,20 @@ Memories
      - up to 64 Kbit each
      - fakeregfile_128x64
      - 1R1W
-   * - NCO contexts, epoch latch banks, accumulators, prefetch buffers,
-       sequencer state
+   * - NCO contexts
+     - 8 x 687 per lane, three lanes
+     - 11 x fakeregfile_128x64 per lane
+     - 1R1W, slot pipeline and host
+   * - Epoch latch banks, accumulators, prefetch buffers, sequencer state
      - under 4,096 bits per array
      - flops
      -
 
 The RAM wrappers map arrays over 4,096 bits to macros and keep smaller
 arrays in flops.
+The wrappers take the macro view when the define LNT_RAM_MACROS is set, as
+make synth does. Every other build, simulation and proofs included, takes the
+flop model.
 
 
 Errors and counters

@@ -25,15 +25,15 @@ module lnt_corr_wipe
   typedef logic signed [TABLE_W-1:0] table_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
 
-  // round(3 cos(2 pi (k + 1/2) / 32))
+  // Chosen for the means of neighbouring entries, which the two-step dither reads
   function automatic table_t table_cos(logic [CARRIER_IDX_W-1:0] k);
     case (k)
-      5'd0, 5'd1, 5'd2, 5'd29, 5'd30, 5'd31: return 3'sd3;
-      5'd3, 5'd4, 5'd27, 5'd28: return 3'sd2;
+      5'd0, 5'd2, 5'd3, 5'd4, 5'd27, 5'd28, 5'd29, 5'd31: return 3'sd3;
+      5'd1, 5'd30: return 3'sd2;
       5'd5, 5'd6, 5'd25, 5'd26: return 3'sd1;
       5'd7, 5'd8, 5'd23, 5'd24: return 3'sd0;
       5'd9, 5'd10, 5'd21, 5'd22: return -3'sd1;
-      5'd11, 5'd12, 5'd19, 5'd20: return -3'sd2;
+      5'd14, 5'd17: return -3'sd2;
       default: return -3'sd3;
     endcase
   endfunction

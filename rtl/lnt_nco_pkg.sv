@@ -21,7 +21,7 @@ package lnt_nco_pkg;
   // Carrier dither LFSR and noise PRBS
   localparam logic [DITHER_W-1:0] DITHER_SEED = 16'hACE1;
   localparam logic [DITHER_W-1:0] DITHER_TAPS = 16'hB400;
-  localparam int unsigned DITHER_SHIFT = 11;
+  localparam int unsigned DITHER_SHIFT = 12;
   localparam logic [PRBS_W-1:0] PRBS_SEED = 15'h7FFF;
   localparam logic [PRBS_W-1:0] PRBS_TAPS = 15'h6000;
 

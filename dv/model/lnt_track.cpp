@@ -47,21 +47,21 @@ bool divides(unsigned n, unsigned m) { return m % n == 0; }
 
 int sign_of(int chip) { return chip ? -1 : 1; }
 
-struct CarrierTable {
-  std::array<int, 32> cos_values{};
-  std::array<int, 32> sin_values{};
-  CarrierTable() {
-    for (unsigned k = 0; k < 32; ++k) {
-      const double angle = (double(k) + 0.5) / 32.0;
-      cos_values[k] = int(std::floor(3.0 * cos_cycles(angle) + 0.5));
-      sin_values[k] = int(std::floor(3.0 * sin_cycles(angle) + 0.5));
-    }
-  }
-};
+// Specified carrier table. The entries are chosen for the means of
+// neighbouring pairs, which a parked carrier reads under the two-step dither.
+constexpr std::array<int, kCarrierEntries> kCarrierCos = {3,  2,  3,  3,  3,  1,  1,  0,  0,  -1, -1,
+                                                         -3, -3, -3, -2, -3, -3, -2, -3, -3, -3, -1,
+                                                         -1, 0,  0,  1,  1,  3,  3,  3,  2,  3};
+constexpr std::array<int, kCarrierEntries> kCarrierSin = {0,  1,  1,  3,  3,  3,  2,  3,  3,  2,  3,
+                                                         3,  3,  1,  1,  0,  0,  -1, -1, -3, -3, -3,
+                                                         -2, -3, -3, -2, -3, -3, -3, -1, -1, 0};
 
-const CarrierTable &carrier_table() {
-  static const CarrierTable table;
-  return table;
+CarrierWipe make_specified_wipe() {
+  CarrierWipe wipe;
+  wipe.cos_values = kCarrierCos;
+  wipe.sin_values = kCarrierSin;
+  wipe.dither_shift = kDitherShift;
+  return wipe;
 }
 
 }  // namespace
@@ -72,8 +72,13 @@ bool mode_has_b1i_data(unsigned mode) {
 
 bool mode_has_b1c(unsigned mode) { return mode >= kModeB1iBpskLike && mode <= kModeJoint; }
 
-int Track::table_cos(unsigned k) { return carrier_table().cos_values[k & 31]; }
-int Track::table_sin(unsigned k) { return carrier_table().sin_values[k & 31]; }
+const CarrierWipe &Track::specified_wipe() {
+  static const CarrierWipe wipe = make_specified_wipe();
+  return wipe;
+}
+
+int Track::table_cos(unsigned k) { return specified_wipe().cos_values[k % kCarrierEntries]; }
+int Track::table_sin(unsigned k) { return specified_wipe().sin_values[k % kCarrierEntries]; }
 
 uint16_t Track::dither_step(uint16_t d) { return uint16_t((d >> 1) ^ ((d & 1) ? kDitherMask : 0)); }
 
@@ -778,15 +783,19 @@ void Track::process(unsigned channel, const SmpOut &sample) {
   replica[kNoise] = (ch.b1i_active ? replica[kB1iP] : 1) * ((x.prbs & 1) ? -1 : 1);
 
   // Carrier wipe-off
-  const uint32_t dither = uint32_t(x.dither) << 11;
+  const uint32_t dither = uint32_t(x.dither) << carrier_wipe_.dither_shift;
   const unsigned k_c = (uint32_t(x.b1c_phase) + dither) >> 27;
   const unsigned k_i = (uint32_t(x.b1i_phase) + dither) >> 27;
   const int xi = sample.i;
   const int xq = sample.q;
-  const int c_re = xi * table_cos(k_c) + xq * table_sin(k_c);
-  const int c_im = xq * table_cos(k_c) - xi * table_sin(k_c);
-  const int i_re = xi * table_cos(k_i) + xq * table_sin(k_i);
-  const int i_im = xq * table_cos(k_i) - xi * table_sin(k_i);
+  const int cos_c = carrier_wipe_.cos_values[k_c];
+  const int sin_c = carrier_wipe_.sin_values[k_c];
+  const int cos_i = carrier_wipe_.cos_values[k_i];
+  const int sin_i = carrier_wipe_.sin_values[k_i];
+  const int c_re = xi * cos_c + xq * sin_c;
+  const int c_im = xq * cos_c - xi * sin_c;
+  const int i_re = xi * cos_i + xq * sin_i;
+  const int i_im = xq * cos_i - xi * sin_i;
 
   // Accumulators
   for (unsigned k = 0; k < kCorrelators; ++k) {
@@ -942,16 +951,18 @@ void Track::integrate(unsigned channel, const PartialSum &psum) {
     ch.sum_im[k] += uint32_t(im[k]);
   }
 
-  // FLL half-sums, before wipe-off
+  // FLL half-sums over early, prompt and late, before wipe-off
   const bool b1i_prompt = mode == kModeB1iLegacy || ((mode == kModeB1iBpskLike || mode == kModeJoint) && ch.pull_in);
-  int64_t h_re;
-  int64_t h_im;
+  std::array<int64_t, 3> h_re;
+  std::array<int64_t, 3> h_im;
   if (b1i_prompt) {
-    h_re = psum.re[kB1iP];
-    h_im = psum.im[kB1iP];
+    h_re = {psum.re[kB1iE], psum.re[kB1iP], psum.re[kB1iL]};
+    h_im = {psum.im[kB1iE], psum.im[kB1iP], psum.im[kB1iL]};
   } else {
-    h_re = int64_t(psum.re[kPilotP]) - shift_down(3 * int64_t(psum.im[kBoc6P]), 3);
-    h_im = int64_t(psum.im[kPilotP]) + shift_down(3 * int64_t(psum.re[kBoc6P]), 3);
+    h_re = {psum.re[kPilotE], int64_t(psum.re[kPilotP]) - shift_down(3 * int64_t(psum.im[kBoc6P]), 3),
+            psum.re[kPilotL]};
+    h_im = {psum.im[kPilotE], int64_t(psum.im[kPilotP]) + shift_down(3 * int64_t(psum.re[kBoc6P]), 3),
+            psum.im[kPilotL]};
   }
   if (!psum.half) {
     ch.h1_re = h_re;
@@ -959,8 +970,10 @@ void Track::integrate(unsigned channel, const PartialSum &psum) {
     ch.have_h1 = true;
   } else {
     if (ch.have_h1) {
-      ch.fll_cross += h_im * ch.h1_re - h_re * ch.h1_im;
-      ch.fll_dot += h_re * ch.h1_re + h_im * ch.h1_im;
+      for (unsigned x = 0; x < 3; ++x) {
+        ch.fll_cross += h_im[x] * ch.h1_re[x] - h_re[x] * ch.h1_im[x];
+        ch.fll_dot += h_re[x] * ch.h1_re[x] + h_im[x] * ch.h1_im[x];
+      }
     }
     ch.have_h1 = false;
   }

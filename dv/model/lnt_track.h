@@ -21,6 +21,8 @@ constexpr unsigned kHalfEpochTicks = 1023;
 constexpr unsigned kB1cTicks = 20460;
 constexpr uint32_t kNhCodeReset = 0x00072B20u;
 constexpr uint32_t kLoopFTickReset = 0x0D182A99u;
+constexpr unsigned kCarrierEntries = 32;
+constexpr unsigned kDitherShift = 12;
 constexpr uint16_t kDitherSeed = 0xACE1u;
 constexpr uint16_t kDitherMask = 0xB400u;
 constexpr uint16_t kPrbsSeed = 0x7FFFu;
@@ -114,6 +116,14 @@ struct ChannelConfig {
   unsigned code_sec = 0;
   uint32_t profile = 0;
   unsigned tag = 0;
+};
+
+// Carrier wipe-off table and dither scale: entry k is COS[k] + j SIN[k], and
+// D * 2^dither_shift is added to the phase before the entry index is taken
+struct CarrierWipe {
+  std::array<int, kCarrierEntries> cos_values{};
+  std::array<int, kCarrierEntries> sin_values{};
+  unsigned dither_shift = kDitherShift;
 };
 
 // Secondary-code phases in force for a partial sum
@@ -262,7 +272,13 @@ class Track {
   uint64_t stale_drops() const { return stale_drops_; }
   bool start_guaranteed(unsigned channel) const { return channels_[channel].start_guaranteed; }
 
-  // Carrier table entries and one step of the dither LFSR and noise PRBS
+  // The specified carrier table and dither. A study harness may install
+  // another wipe-off on its own instance; the default is always the specified one.
+  static const CarrierWipe &specified_wipe();
+  void set_carrier_wipe(const CarrierWipe &wipe) { carrier_wipe_ = wipe; }
+  const CarrierWipe &carrier_wipe() const { return carrier_wipe_; }
+
+  // Specified carrier table entries and one step of the dither LFSR and noise PRBS
   static int table_cos(unsigned k);
   static int table_sin(unsigned k);
   static uint16_t dither_step(uint16_t d);
@@ -335,8 +351,9 @@ class Track {
     int64_t fll_cross = 0;
     int64_t fll_dot = 0;
     bool have_h1 = false;
-    int64_t h1_re = 0;
-    int64_t h1_im = 0;
+    // first-half sums of the FLL's early, prompt and late
+    std::array<int64_t, 3> h1_re{};
+    std::array<int64_t, 3> h1_im{};
     unsigned intg_epochs = 0;
     SymbolSum b1i_symbol;
     SymbolSum b1c_symbol;
@@ -370,6 +387,7 @@ class Track {
   Wipe wipe_from_registers(const Channel &ch) const;
 
   std::array<Channel, kChannels> channels_;
+  CarrierWipe carrier_wipe_ = specified_wipe();
   std::vector<uint32_t> code_ram_;
   std::vector<uint32_t> sec_ram_;
   std::array<CodeRef, kCodeEntries> code_entries_{};

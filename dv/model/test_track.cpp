@@ -51,10 +51,13 @@ constexpr uint64_t kEpochUnits = 2046 * kTickUnits;
 constexpr unsigned kFrame = 18000;
 
 // Carrier table, typed by hand from its printed form
-constexpr int kCos[32] = {3,  3,  3,  2,  2,  1,  1,  0,  0,  -1, -1, -2, -2, -3, -3, -3,
-                          -3, -3, -3, -2, -2, -1, -1, 0,  0,  1,  1,  2,  2,  3,  3,  3};
-constexpr int kSin[32] = {0, 1,  1,  2,  2,  3,  3,  3,  3,  3,  3,  2,  2,  1,  1,  0,
-                          0, -1, -1, -2, -2, -3, -3, -3, -3, -3, -3, -2, -2, -1, -1, 0};
+constexpr int kCos[32] = {3,  2,  3,  3,  3,  1,  1,  0,  0,  -1, -1, -3, -3, -3, -2, -3,
+                          -3, -2, -3, -3, -3, -1, -1, 0,  0,  1,  1,  3,  3,  3,  2,  3};
+constexpr int kSin[32] = {0, 1,  1,  3,  3,  3,  2,  3,  3,  2,  3,  3,  3,  1,  1,  0,
+                          0, -1, -1, -3, -3, -3, -2, -3, -3, -2, -3, -3, -3, -1, -1, 0};
+
+// Carrier dither: D * 2^kDitherShift is added to the phase
+constexpr unsigned kDitherShift = 12;
 
 // B1I NH code chips, from the BDS B1I signal definition
 constexpr int kNh[20] = {0, 0, 0, 0, 0, 1, 0, 0, 1, 1, 0, 1, 0, 1, 0, 0, 1, 1, 1, 0};
@@ -74,14 +77,14 @@ double cycles_between(Complex measured, Complex expected) { return std::arg(meas
 Complex to_complex(const lnt::Integration &intg, unsigned k) { return {double(intg.re[k]), double(intg.im[k])}; }
 
 // Mean wipe-off of a swept phase. Each table entry covers 1/32 cycle centred on
-// its angle, and the dither adds 0 to 2^27 - 2^11 to the phase, which rotates
-// the result by about -1/64 cycle.
+// its angle, and the dither adds D * 2^kDitherShift to the phase, which rotates
+// the result back by half the dither span on average.
 Complex wipe_gain() {
   Complex table(0.0, 0.0);
   for (unsigned k = 0; k < 32; ++k) table += Complex(kCos[k], -kSin[k]) * expj((k + 0.5) / 32.0);
   table *= std::sin(kPi / 32.0) / kPi;
   Complex dither(0.0, 0.0);
-  for (unsigned d = 1; d < 65536; ++d) dither += expj(-double(d) * 2048.0 / kTwo32);
+  for (unsigned d = 1; d < 65536; ++d) dither += expj(-double(d) * double(1u << kDitherShift) / kTwo32);
   return table * (dither / 65535.0);
 }
 
@@ -332,8 +335,8 @@ RefSums reference_sums(const RefSetup &setup, const std::vector<lnt::SmpOut> &sa
 
       const uint32_t phase_c = staging.b1c_phase + uint32_t(m) * staging.b1c_freq;
       const uint32_t phase_i = staging.b1i_phase + uint32_t(m) * staging.b1i_freq;
-      const unsigned k_c = uint32_t(phase_c + (uint32_t(dither) << 11)) >> 27;
-      const unsigned k_i = uint32_t(phase_i + (uint32_t(dither) << 11)) >> 27;
+      const unsigned k_c = uint32_t(phase_c + (uint32_t(dither) << kDitherShift)) >> 27;
+      const unsigned k_i = uint32_t(phase_i + (uint32_t(dither) << kDitherShift)) >> 27;
       const int64_t xi = samples[n].i;
       const int64_t xq = samples[n].q;
       for (unsigned k = 0; k < 9; ++k) {
@@ -1540,14 +1543,23 @@ void test_fll() {
 
 // Dither over a parked carrier
 
-void test_dither() {
+struct ParkedMean {
+  Complex measured;
+  Complex expected;
+  Complex undithered;
+};
+
+// Mean prompt of a B1I carrier parked at theta against a constant input, and
+// the mean of the table entry over the dither values of one LFSR period
+ParkedMean parked_mean(const lnt::CarrierWipe *installed, const int (&cos_table)[32], const int (&sin_table)[32],
+                       unsigned shift, double theta) {
   Track track;
+  if (installed) track.set_carrier_wipe(*installed);
   track.write(LNT_CTRL, LNT_CTRL_TRACK_EN);
   track.load_code(4, 1000, lnt::Chips(2046, 0));
   lnt::ChannelConfig config = channel_config(lnt::kModeB1iLegacy, 1);
   config.code_b1i = 4;
   track.set_config(3, config);
-  const double theta = 0.395;
   lnt::Staging staging;
   staging.b1i_phase = phase_word(theta);
   staging.code_freq = code_word(0.0);
@@ -1562,15 +1574,14 @@ void test_dither() {
     track.step(sample);
   }
 
-  // Mean of the table entry over the dither values of one LFSR period
-  Complex expected(0.0, 0.0);
+  ParkedMean result;
   for (uint32_t d = 1; d < 65536; ++d) {
-    const unsigned k = uint32_t(staging.b1i_phase + (d << 11)) >> 27;
-    expected += Complex(kCos[k], -kSin[k]) * double(level);
+    const unsigned k = uint32_t(staging.b1i_phase + (d << shift)) >> 27;
+    result.expected += Complex(cos_table[k], -sin_table[k]) * double(level);
   }
-  expected /= 65535.0;
+  result.expected /= 65535.0;
   const unsigned k0 = staging.b1i_phase >> 27;
-  const Complex undithered = Complex(kCos[k0], -kSin[k0]) * double(level);
+  result.undithered = Complex(cos_table[k0], -sin_table[k0]) * double(level);
 
   int64_t re = 0;
   int64_t im = 0;
@@ -1586,11 +1597,50 @@ void test_dither() {
     samples += psum.sample - previous;
     previous = psum.sample;
   }
-  const Complex mean(double(re) / double(samples), double(im) / double(samples));
-  check(std::abs(mean - expected) < 0.003 * std::abs(expected) &&
-            std::abs(undithered - expected) > 0.05 * std::abs(expected),
-        "dither spreads a parked carrier over two table entries",
-        fmt("mean (%.2f, %.2f), expected (%.2f, %.2f)", mean.real(), mean.imag(), expected.real(), expected.imag()));
+  result.measured = Complex(double(re) / double(samples), double(im) / double(samples));
+  return result;
+}
+
+void test_dither() {
+  const ParkedMean r = parked_mean(nullptr, kCos, kSin, kDitherShift, 0.395);
+  check(std::abs(r.measured - r.expected) < 0.003 * std::abs(r.expected) &&
+            std::abs(r.undithered - r.expected) > 0.05 * std::abs(r.expected),
+        "dither spreads a parked carrier over the table",
+        fmt("mean (%.2f, %.2f), expected (%.2f, %.2f)", r.measured.real(), r.measured.imag(), r.expected.real(),
+            r.expected.imag()));
+}
+
+// A study harness may install another table and dither scale on its own
+// instance. This one is a 7-level table read with a dither over four entries.
+void test_installed_wipe() {
+  constexpr int kStudyCos[32] = {3,  3,  2,  2,  2,  1,  1,  0,  0,  -1, -1, -2, -2, -2, -3, -3,
+                                 -3, -3, -2, -2, -2, -1, -1, 0,  0,  1,  1,  2,  2,  2,  3,  3};
+  constexpr int kStudySin[32] = {0,  1,  1,  2,  2,  2,  3,  3,  3,  3,  2,  2,  2,  1,  1,  0,
+                                 0, -1, -1, -2, -2, -2, -3, -3, -3, -3, -2, -2, -2, -1, -1, 0};
+  constexpr unsigned kStudyShift = 13;
+  lnt::CarrierWipe wipe;
+  for (unsigned k = 0; k < 32; ++k) {
+    wipe.cos_values[k] = kStudyCos[k];
+    wipe.sin_values[k] = kStudySin[k];
+  }
+  wipe.dither_shift = kStudyShift;
+
+  const Track fresh;
+  bool default_ok = fresh.carrier_wipe().dither_shift == kDitherShift;
+  for (unsigned k = 0; k < 32; ++k) {
+    default_ok = default_ok && fresh.carrier_wipe().cos_values[k] == kCos[k] &&
+                 fresh.carrier_wipe().sin_values[k] == kSin[k];
+  }
+  check(default_ok, "a new instance wipes off with the specified table and dither");
+
+  const double theta = 0.3;
+  const ParkedMean study = parked_mean(&wipe, kStudyCos, kStudySin, kStudyShift, theta);
+  const ParkedMean specified = parked_mean(nullptr, kCos, kSin, kDitherShift, theta);
+  check(std::abs(study.measured - study.expected) < 0.003 * std::abs(study.expected) &&
+            std::abs(study.measured - specified.measured) > 0.05 * std::abs(study.expected),
+        "an installed table and dither scale drive the wipe-off",
+        fmt("mean (%.2f, %.2f), expected (%.2f, %.2f)", study.measured.real(), study.measured.imag(),
+            study.expected.real(), study.expected.imag()));
 }
 
 }  // namespace
@@ -1611,6 +1661,7 @@ int main(int argc, char **argv) {
   test_b1c_symbols();
   test_fll();
   test_dither();
+  test_installed_wipe();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
