@@ -4,7 +4,8 @@ lnt_disc discriminators
 
 lnt_disc turns every integration that lnt_dump completes into one
 discriminator record for the channel sequencer. The record carries the PLL,
-FLL, DLL and subcarrier errors, C/N0 and the two lock metrics, together with the
+FLL, one-epoch FLL, DLL and subcarrier errors, C/N0 and the two lock metrics,
+together with the
 integration's own fields and its wiped prompts. All angles, magnitudes and
 ratios come from one pipelined CORDIC that accepts a vector every cycle. The
 powers are exact integer squares, and the smoothed lock sums of each channel
@@ -91,12 +92,18 @@ Offsets count from the cycle after the start. The table lists the shared units.
    * - 2
      - CORDIC: late sum. Power: combined pilot prompt
      - Magnitude of L, at 27
+   * - 0 to 2
+     - Products of E, L and P of the FLL code with the previous sums
+     - S of the one-epoch FLL, at 5
    * - 3
-     - CORDIC: FLL cross and dot. Integration taken
+     - CORDIC: FLL cross and dot. Integration taken, previous sums written
      - e_fll, at 28
    * - 4
      - CORDIC: combined pilot prompt
      - Angle of P_C, e_pll and e_sc_noncoherent, at 29
+   * - 7
+     - CORDIC: S
+     - e_fll_long, at 32
    * - 10
      - State RAM read
      - Smoothed sums of the channel, held from 12
@@ -116,10 +123,35 @@ Offsets count from the cycle after the start. The table lists the shared units.
      - CORDIC: (abs E - abs L) / (abs E + abs L)
      - dll, at 53
 
-The CORDIC issues use the residues 0 to 6 and 12 of the period. The package
+The CORDIC issues use the residues 0 to 7 and 12 of the period. The package
 lnt_disc_pkg holds the issue offsets, and an elaboration check refuses a set
 of offsets that collide. The last result is written on offset 53, so the
 record is offered on offset 54, 55 cycles after the start.
+
+One-epoch FLL
+-------------
+
+lnt_disc_fll keeps, for each channel, the early, prompt and late sums of the
+FLL code of the channel's latest record, with its generation, its epoch tag
+plus one, its prompt choice and whether it was one epoch long. The row is read
+on the start cycle and again on offsets 0 and 1, so the RAM holds it on its
+output through the three product offsets without a copy, and the new row is
+written on offset 3. The next read of that channel is at least a period later.
+
+On offsets 0, 1 and 2 the early, late and prompt sums go through the FLL
+product unit of lnt_dump (lnt_dump_fll, here 28 bits wide), which gives
+``X_k conj(X_k-1)`` exact two cycles later as dot (real part) and cross
+(imaginary part). An accumulator adds the three, so S is ready on offset 5 and
+waits for the free CORDIC residue 7. When the previous row does not qualify
+(another generation, a gap in the tags, a record longer than one epoch, a
+change of prompt, or a first record), the previous sums are replaced by zero,
+so S is 0 and the CORDIC gives an angle of 0 with no special case. The result
+is the two-quadrant angle shifted right by one.
+
+We keep only 28 bits of each sum. A one-epoch sum is two wrapped 26-bit
+partial sums, and P_C adds 3/8 of one more, so every sum that can take part is
+below 2^27 in magnitude. Sums of longer records are truncated, but they never
+take part.
 
 Slots and backpressure
 ----------------------
@@ -220,7 +252,7 @@ Number formats
 
    * - Quantity
      - Format
-   * - e_pll, e_fll, e_sc_coherent, e_sc_noncoherent
+   * - e_pll, e_fll, e_fll_long, e_sc_coherent, e_sc_noncoherent
      - Signed 32 bits, 2^-32 cycle
    * - dll
      - Signed 32 bits, 2^31 stands for 1, saturated at 2^31 - 1
@@ -297,3 +329,8 @@ integer model in every record.
    * - cn0
      - 0.0024 dB
      - 0.05 dB
+
+The FLL unit testbench (dv/unit/fll) checks e_fll_long in 3,000 records
+against a double-precision model of the specification, including restarts,
+records of an old generation, gaps, two-epoch records and prompt changes. The
+largest error there was 1.5 x 10^-7 cycle.

@@ -69,11 +69,15 @@ neither the row nor the shadow is touched. The filters therefore hold their
 state through manual operation, and the pull-in count does not advance.
 
 A current request with ``commit`` set loads v, a, u, z and the pull-in sum
-into the register file and snapshots what the update needs: the profile of
-the request's state (PULLIN in PULL_IN, COHERENT in COHERENT, LOCK otherwise),
-LOOP_F_SC, LOOP_F_TICK, F_k and F_k1 of the controlled carrier, the products
-20000 N_k and 40000 N_k1, N^2 and Gc. A register write during an update
-therefore applies from the next update. When the subcarrier branch is open
+into the register file and snapshots what the update needs: the coefficients
+and FLL_LONG of the request's profile (FREQ for a request with ``freq_pull``
+set in PULL_IN, PULLIN for the other requests of PULL_IN, COHERENT in
+COHERENT, LOCK otherwise), LOG2 of the PULLIN profile, LOOP_F_SC, LOOP_F_TICK,
+F_k and F_k1 of the controlled carrier, the products 20000 N_k and 40000 N_k1,
+N^2 and Gc. A register write during an update therefore applies from the next
+update. The request carries both FLL errors, and the operand select hands the
+microcode e_fll_long in place of e_fll when the profile's FLL_LONG is 1, so
+e_f in the step tables below stands for whichever the profile takes. When the subcarrier branch is open
 (``sc_closed`` clear, or a mode other than 5), e_s and z are loaded as zero,
 which makes both the new z and sc zero without extra steps.
 
@@ -123,7 +127,7 @@ SHADOW_COMMIT, so one channel's writes are never interleaved with another's.
      - always
      - the code word
    * - SLEW_RATE, SLEW_COUNT
-     - the last pull-in integration, if K_s is not zero
+     - the last integration of a pull-in round, if K_s is not zero
      - R and K_s
    * - STEP
      - ``req.step_b1c``
@@ -150,9 +154,9 @@ gives ``loop_ack`` in the same cycle. The row holds:
 
 * v with the staged word of the controlled carrier in its high half (the B1I
   word in mode 1, the B1C word in the other modes)
-* zero in a, u, z, the pull-in sum and the pull-in count
+* zero in a, u, z, the pull-in sum, the pull-in count and the round count
 * gen and mode of the start request
-* the two spacings and the three profile numbers of the channel's
+* the two spacings and the four profile numbers of the channel's
   configuration
 
 A request of the old generation that arrives later is dropped as stale. We remember the acknowledged channel
@@ -165,10 +169,16 @@ Pull-in correction
 
 The pull-in sum is kept scaled, as ``sum(D) << (32 - G)``, so that its high
 half is ``sum(D) >>> G`` with no further shift. The scaled sum of at most 2^G
-values of D fits in 64 bits for every G from 0 to 7. A request in PULL_IN adds
-D while the count is below 2^G, and the request that brings the count to 2^G
-also runs step 21. Gc is ``(32 - S_I) * 1024`` in modes 1, 2 and 5 and the
-pilot table value in modes 3 and 4, from the spacings of the start.
+values of D fits in 64 bits for every G from 0 to 7. G and ROUNDS always come
+from the channel's PULLIN profile, also for the requests of the
+frequency-pull phase, which run on the FREQ profile's coefficients.
+
+The row counts the integrations of the present round and the rounds done. A
+request in PULL_IN adds D while fewer than ROUNDS rounds are done. The request
+that brings the round's count to 2^G or more also runs step 21, and its
+write-back clears the sum and the count and adds one to the rounds done, so
+ROUNDS 1 gives one correction. Gc is ``(32 - S_I) * 1024`` in modes 1, 2 and 5 and
+the pilot table value in modes 3 and 4, from the spacings of the start.
 
 
 Datapath
@@ -330,7 +340,7 @@ product.
      -
    * - 21
      - DELTA = (hi(PS) * Gc) >>> 14
-     - last pull-in integration
+     - last integration of a pull-in round
    * - 22, 23
      - A += lo(SUM3) * N^2, A += (hi(SUM3) * N^2) << 32
      -
@@ -373,7 +383,7 @@ the mode table.
 State RAM
 =========
 
-The row is 358 bits. The RAM has 32 rows, one per channel code, so that no
+The row is 363 bits. The RAM has 32 rows, one per channel code, so that no
 read address can pass its end. Rows 24 to 31 are never written.
 
 .. list-table::
@@ -391,7 +401,10 @@ read address can pass its end. Rows 24 to 31 are never written.
      - sum(D) << (32 - G)
    * - pullin_count
      - 8
-     - Pull-in integrations summed, at most 128
+     - Integrations summed in the present round, below 128
+   * - pullin_round
+     - 2
+     - Pull-in rounds done, at most 3
    * - gen
      - 8
      - Generation of the last start
@@ -401,8 +414,8 @@ read address can pass its end. Rows 24 to 31 are never written.
    * - spacing_b1i, spacing_b1c
      - 5 + 5
      - E-L spacings of the last start
-   * - profile_pullin, profile_lock, profile_coherent
-     - 3 x 3
+   * - profile_pullin, profile_lock, profile_coherent, profile_freq
+     - 4 x 3
      - Profile numbers of the last start
 
 A flop per channel marks a row written by a start, since the RAM is not
@@ -417,7 +430,9 @@ has its nine coefficients at 0x06000 + 0x40 p + 4 i in the order PLL_K1,
 PLL_K2, PLL_K3, FLL_K1, FLL_K2, DLL_K1, DLL_K2, SC_K1, SC_K2, and
 PROF_PULLIN_AVG at offset 0x24. Bits 7 and 6 of a coefficient read as zero.
 Every other offset of the window answers SLVERR, and so does a write without
-all four strobes.
+all four strobes or a write of PROF_PULLIN_AVG with ROUNDS 0. Coefficients are
+taken as written, since a single coefficient cannot be checked against the
+bandwidth ranges of the specification.
 
 .. list-table::
    :header-rows: 1
@@ -430,8 +445,8 @@ all four strobes.
      - 0
      - 24-bit mantissa and 6-bit shift, flops
    * - PROF_PULLIN_AVG
-     - 4
-     - 3 bits, flops
+     - 0x00001004
+     - LOG2, FLL_LONG and ROUNDS, 6 bits, flops
    * - LOOP_F_SC
      - 0x5BA92A30
      - flops
@@ -520,7 +535,10 @@ the start acknowledgements and its own copy of the datapath's destinations.
      - one acknowledge per request, while it is held, together with the
        row write of that channel with its generation, mode, staged word and
        cleared integrators, and with no request of the channel inside the
-       unit
+       unit. Every later row write-back and shadow write of the channel
+       carries the new generation, so nothing of the old run reaches it
+   * - Registers
+     - no profile holds ROUNDS 0
    * - State RAM
      - no write to a row read in the same cycle, no write to a row held by
        an update other than its own write-back, no update from an unwritten

@@ -1,5 +1,5 @@
 // Discriminator unit. Each integration from lnt_dump gives one record with the
-// PLL, FLL, DLL and subcarrier errors, C/N0 and the two lock metrics. A record
+// PLL, FLL, one-epoch FLL, DLL and subcarrier errors, C/N0 and the two lock metrics. A record
 // starts only in phase 0 of a 16-cycle period and then uses the shared CORDIC,
 // the power unit and the smoothing chain at fixed offsets, so records one or
 // more periods apart never meet on a shared unit. Results collect in one of
@@ -17,7 +17,7 @@ module lnt_disc
     lnt_reg_if.slave   reg_bus
 );
 
-  localparam int unsigned FRONT_LAST = AT_PROMPT_PILOT;
+  localparam int unsigned FRONT_LAST = (AT_FLL_LONG > AT_PROMPT_PILOT) ? AT_FLL_LONG : AT_PROMPT_PILOT;
   localparam int unsigned RATIO_W = $bits(ratio_t);
   localparam int unsigned METRIC_SHIFT = RATIO_W - METRIC_W;
   localparam int unsigned DLL_W = WORK_W + 1;
@@ -40,10 +40,11 @@ module lnt_disc
     DONE_DLL = 3'd3,
     DONE_PLL_METRIC = 3'd4,
     DONE_SC_METRIC = 3'd5,
-    DONE_CN0 = 3'd6
+    DONE_CN0 = 3'd6,
+    DONE_FLL_LONG = 3'd7
   } done_e;
 
-  localparam int unsigned NUM_DONE = 7;
+  localparam int unsigned NUM_DONE = 8;
 
   // Fields taken with the integration
   typedef struct packed {
@@ -68,6 +69,7 @@ module lnt_disc
   typedef struct packed {
     angle_t e_pll;
     angle_t e_fll;
+    angle_t e_fll_long;
     ratio_t dll;
     angle_t e_sc_coherent;
     angle_t e_sc_noncoherent;
@@ -126,6 +128,12 @@ module lnt_disc
   intg_sum_t late_im;
   logic [(1 << CHAN_W)-1:0] single_epoch;
   logic [(1 << CHAN_W)-1:0] pilot_confirmed;
+  fll_terms_t fll_b1i_re;
+  fll_terms_t fll_b1i_im;
+  fll_terms_t fll_pilot_re;
+  fll_terms_t fll_pilot_im;
+  logic signed [FLL_W-1:0] fll_long_re;
+  logic signed [FLL_W-1:0] fll_long_im;
 
   // Shared units
   logic cordic_valid;
@@ -281,6 +289,41 @@ module lnt_disc
     end
   end
 
+  // One-epoch FLL vector. The sums that reach it are one epoch long, so
+  // their low FLL_SUM_W bits are exact.
+  always_comb begin
+    fll_b1i_re[FLL_EARLY] = fll_sum_t'(record.sum_i[CORR_B1I_E]);
+    fll_b1i_im[FLL_EARLY] = fll_sum_t'(record.sum_q[CORR_B1I_E]);
+    fll_b1i_re[FLL_PROMPT] = fll_sum_t'(record.sum_i[CORR_B1I_P]);
+    fll_b1i_im[FLL_PROMPT] = fll_sum_t'(record.sum_q[CORR_B1I_P]);
+    fll_b1i_re[FLL_LATE] = fll_sum_t'(record.sum_i[CORR_B1I_L]);
+    fll_b1i_im[FLL_LATE] = fll_sum_t'(record.sum_q[CORR_B1I_L]);
+    fll_pilot_re[FLL_EARLY] = fll_sum_t'(record.sum_i[CORR_PILOT_E]);
+    fll_pilot_im[FLL_EARLY] = fll_sum_t'(record.sum_q[CORR_PILOT_E]);
+    fll_pilot_re[FLL_PROMPT] = fll_sum_t'(pilot_re_q);
+    fll_pilot_im[FLL_PROMPT] = fll_sum_t'(pilot_im_q);
+    fll_pilot_re[FLL_LATE] = fll_sum_t'(record.sum_i[CORR_PILOT_L]);
+    fll_pilot_im[FLL_LATE] = fll_sum_t'(record.sum_q[CORR_PILOT_L]);
+  end
+
+  lnt_disc_fll u_fll_long (
+      .clk        (clk_core),
+      .rst_n      (rst_core_n),
+      .start      (start),
+      .start_pilot(start_pilot),
+      .channel    (record.channel),
+      .gen        (record.gen),
+      .epoch      (record.epoch),
+      .epochs     (record.epochs),
+      .first      (record.first),
+      .b1i_re     (fll_b1i_re),
+      .b1i_im     (fll_b1i_im),
+      .pilot_re   (fll_pilot_re),
+      .pilot_im   (fll_pilot_im),
+      .s_re       (fll_long_re),
+      .s_im       (fll_long_im)
+  );
+
   // CORDIC issues
   assign early_re = front_dll_pilot_q ? record.sum_i[CORR_PILOT_E] : record.sum_i[CORR_B1I_E];
   assign early_im = front_dll_pilot_q ? record.sum_q[CORR_PILOT_E] : record.sum_q[CORR_B1I_E];
@@ -325,6 +368,12 @@ module lnt_disc
       cordic_id.op = OP_PROMPT_PILOT;
       cordic_x = OPERAND_W'(pilot_re_q);
       cordic_y = OPERAND_W'(pilot_im_q);
+    end
+    if (front_q[AT_FLL_LONG]) begin
+      cordic_valid = 1'b1;
+      cordic_id.op = OP_FLL_LONG;
+      cordic_x = OPERAND_W'(fll_long_re);
+      cordic_y = OPERAND_W'(fll_long_im);
     end
     if (dll_issue_q) begin
       cordic_valid = 1'b1;
@@ -454,6 +503,10 @@ module lnt_disc
         OP_FLL: begin
           result_q[slot].e_fll <= result_angle;
         end
+        // Phase advance over an epoch, halved to a half-epoch
+        OP_FLL_LONG: begin
+          result_q[slot].e_fll_long <= result_half_angle >>> 1;
+        end
         OP_PROMPT_PILOT: begin
           if (context_q[slot].pref_pilot) begin
             result_q[slot].e_pll <= context_q[slot].pll_four_quadrant ?
@@ -492,6 +545,7 @@ module lnt_disc
         case (result_id.op)
           OP_PROMPT_B1I: done_q[slot][DONE_B1I] <= 1'b1;
           OP_FLL: done_q[slot][DONE_FLL] <= 1'b1;
+          OP_FLL_LONG: done_q[slot][DONE_FLL_LONG] <= 1'b1;
           OP_PROMPT_PILOT: done_q[slot][DONE_PILOT] <= 1'b1;
           OP_DLL: done_q[slot][DONE_DLL] <= 1'b1;
           OP_PLL_METRIC: done_q[slot][DONE_PLL_METRIC] <= 1'b1;
@@ -526,6 +580,7 @@ module lnt_disc
           pll_four_quadrant: head_context.pll_four_quadrant,
           e_pll: head_result.e_pll,
           e_fll: head_result.e_fll,
+          e_fll_long: head_result.e_fll_long,
           dll: head_result.dll,
           e_sc_coherent: head_result.e_sc_coherent,
           e_sc_noncoherent: head_result.e_sc_noncoherent,

@@ -17,6 +17,14 @@ package lnt_disc_pkg;
   // Prompt after the BOC(6,1) fold-in, one bit wider than a sum
   localparam int unsigned PROMPT_W = 33;
 
+  // Sums of a one-epoch integration kept for the one-epoch FLL. Two wiped
+  // 26-bit partial sums, and P_C with its BOC(6,1) part, stay below 2^27.
+  localparam int unsigned FLL_SUM_W = 28;
+  localparam int unsigned FLL_TERMS = 3;
+  localparam int unsigned FLL_EARLY = 0;
+  localparam int unsigned FLL_PROMPT = 1;
+  localparam int unsigned FLL_LATE = 2;
+
   // CORDIC: normalized inputs have their leading one at NORM_TOP
   localparam int unsigned CORDIC_ITER = 20;
   localparam int unsigned NORM_TOP = 29;
@@ -40,17 +48,20 @@ package lnt_disc_pkg;
   typedef logic signed [WORK_W-1:0] work_t;
   typedef logic signed [PROMPT_W-1:0] prompt_t;
   typedef logic [LEVEL_W-1:0] level_t;
+  typedef logic signed [FLL_SUM_W-1:0] fll_sum_t;
+  typedef fll_sum_t [FLL_TERMS-1:0] fll_terms_t;
 
   // Vectors sent through the CORDIC for one record, in issue order
-  typedef enum logic [2:0] {
-    OP_PROMPT_B1I = 3'd0,
-    OP_EARLY = 3'd1,
-    OP_LATE = 3'd2,
-    OP_FLL = 3'd3,
-    OP_PROMPT_PILOT = 3'd4,
-    OP_DLL = 3'd5,
-    OP_PLL_METRIC = 3'd6,
-    OP_SC_METRIC = 3'd7
+  typedef enum logic [3:0] {
+    OP_PROMPT_B1I = 4'd0,
+    OP_EARLY = 4'd1,
+    OP_LATE = 4'd2,
+    OP_FLL = 4'd3,
+    OP_PROMPT_PILOT = 4'd4,
+    OP_DLL = 4'd5,
+    OP_PLL_METRIC = 4'd6,
+    OP_SC_METRIC = 4'd7,
+    OP_FLL_LONG = 4'd8
   } cordic_op_e;
 
   typedef struct packed {
@@ -66,6 +77,13 @@ package lnt_disc_pkg;
   localparam int unsigned AT_FLL = 3;
   localparam int unsigned AT_PROMPT_PILOT = 4;
   localparam int unsigned AT_TAKE = 3;
+
+  // One-epoch FLL: products of early, late and prompt with the previous sums
+  // on offsets 0 to 2, their sum complete on offset 5, issued on a free offset
+  localparam int unsigned AT_FLL_EARLY = 0;
+  localparam int unsigned AT_FLL_LATE = 1;
+  localparam int unsigned AT_FLL_PROMPT = 2;
+  localparam int unsigned AT_FLL_LONG = 7;
   localparam int unsigned AT_DLL = AT_LATE + CORDIC_LATENCY + 1;
 
   localparam int unsigned AT_POWER_B1I = 0;
@@ -82,19 +100,20 @@ package lnt_disc_pkg;
 
   // Two CORDIC issues of records one or more periods apart never meet
   function automatic bit issues_collide();
-    int unsigned offsets[8];
+    int unsigned offsets[9];
     offsets = '{
         AT_PROMPT_B1I,
         AT_EARLY,
         AT_LATE,
         AT_FLL,
         AT_PROMPT_PILOT,
+        AT_FLL_LONG,
         AT_DLL,
         AT_PLL_METRIC,
         AT_SC_METRIC
     };
-    for (int i = 0; i < 8; i++) begin
-      for (int j = i + 1; j < 8; j++) begin
+    for (int i = 0; i < 9; i++) begin
+      for (int j = i + 1; j < 9; j++) begin
         if ((offsets[i] % PERIOD) == (offsets[j] % PERIOD)) begin
           return 1'b1;
         end

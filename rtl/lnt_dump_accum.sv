@@ -60,6 +60,12 @@ module lnt_dump_accum
   localparam int unsigned ENGINE_CODES = 2 ** RR_W;
   localparam int unsigned NH_POSITIONS = 2 ** POS_W;
 
+  // Correlators of the FLL: early, prompt and late of the FLL prompt's code
+  localparam int unsigned FLL_TERMS = 3;
+  localparam int unsigned FLL_EARLY = 0;
+  localparam int unsigned FLL_PROMPT = 1;
+  localparam int unsigned FLL_LATE = 2;
+
   // 52429 / 2^19 is 1/10 to within 4e-7, so the quotient is exact below 18,000
   localparam logic [15:0] TENTH = 16'd52429;
 
@@ -68,6 +74,7 @@ module lnt_dump_accum
   localparam logic signed [PROMPT_W-1:0] PROMPT_ZERO = '0;
 
   typedef logic signed [PROMPT_W-1:0] prompt_t;
+  typedef prompt_t [FLL_TERMS-1:0] fll_terms_t;
   typedef acc_t [NUM_CORRELATORS-1:0] acc_array_t;
 
   typedef struct packed {
@@ -136,10 +143,10 @@ module lnt_dump_accum
   logic [SEC_OFFSET_W-1:0] d_ahead_index;
   logic d_lost;
   logic d_choice;
-  prompt_t d_h1_re;
-  prompt_t d_h1_im;
-  prompt_t d_h2_re;
-  prompt_t d_h2_im;
+  fll_terms_t d_h1_re;
+  fll_terms_t d_h1_im;
+  fll_terms_t d_h2_re;
+  fll_terms_t d_h2_im;
 
 
   //--------------------------------------------------------------------------
@@ -152,8 +159,8 @@ module lnt_dump_accum
   logic [NUM_CHANNELS-1:0] opening_q;
   logic [NUM_CHANNELS-1:0][SYM_COUNT_W-1:0] sym_count_q;
   logic [NUM_CHANNELS-1:0] h1_choice_q;
-  prompt_t [NUM_CHANNELS-1:0] h1_re_q;
-  prompt_t [NUM_CHANNELS-1:0] h1_im_q;
+  fll_terms_t [NUM_CHANNELS-1:0] h1_re_q;
+  fll_terms_t [NUM_CHANNELS-1:0] h1_im_q;
 
   // The same, selected for the channel in each stage
   logic [GEN_W-1:0] taken_gen;
@@ -162,8 +169,8 @@ module lnt_dump_accum
   logic [SEC_OFFSET_W-1:0] c_reg_sec_offset;
   logic c_single_epoch;
   logic c_h1_choice;
-  prompt_t c_h1_re;
-  prompt_t c_h1_im;
+  fll_terms_t c_h1_re;
+  fll_terms_t c_h1_im;
   logic [SEC_ENTRY_W-1:0] d_sec_entry;
   logic [SYM_COUNT_W-1:0] d_sym_count;
   logic d_opening;
@@ -240,8 +247,8 @@ module lnt_dump_accum
     c_reg_sec_offset = '0;
     c_single_epoch = 1'b0;
     c_h1_choice = 1'b0;
-    c_h1_re = PROMPT_ZERO;
-    c_h1_im = PROMPT_ZERO;
+    c_h1_re = '0;
+    c_h1_im = '0;
     d_sec_entry = '0;
     d_sym_count = '0;
     d_opening = 1'b0;
@@ -443,10 +450,16 @@ module lnt_dump_accum
           SEC_OFFSET_W'(c_ahead_sum - SEC_SUM_W'(SEC_PERIOD)) : SEC_OFFSET_W'(c_ahead_sum);
       d_lost <= c_lost;
       d_choice <= c_choice;
-      d_h1_re <= c_use_h1 ? c_h1_re : PROMPT_ZERO;
-      d_h1_im <= c_use_h1 ? c_h1_im : PROMPT_ZERO;
-      d_h2_re <= c_choice ? c_pilot_re : prompt_t'(c_sum_i[CORR_B1I_P]);
-      d_h2_im <= c_choice ? c_pilot_im : prompt_t'(c_sum_q[CORR_B1I_P]);
+      for (int unsigned t = 0; t < FLL_TERMS; t++) begin
+        d_h1_re[t] <= c_use_h1 ? c_h1_re[t] : PROMPT_ZERO;
+        d_h1_im[t] <= c_use_h1 ? c_h1_im[t] : PROMPT_ZERO;
+      end
+      d_h2_re[FLL_EARLY] <= c_choice ? prompt_t'(c_sum_i[CORR_PILOT_E]) : prompt_t'(c_sum_i[CORR_B1I_E]);
+      d_h2_im[FLL_EARLY] <= c_choice ? prompt_t'(c_sum_q[CORR_PILOT_E]) : prompt_t'(c_sum_q[CORR_B1I_E]);
+      d_h2_re[FLL_PROMPT] <= c_choice ? c_pilot_re : prompt_t'(c_sum_i[CORR_B1I_P]);
+      d_h2_im[FLL_PROMPT] <= c_choice ? c_pilot_im : prompt_t'(c_sum_q[CORR_B1I_P]);
+      d_h2_re[FLL_LATE] <= c_choice ? prompt_t'(c_sum_i[CORR_PILOT_L]) : prompt_t'(c_sum_i[CORR_B1I_L]);
+      d_h2_im[FLL_LATE] <= c_choice ? prompt_t'(c_sum_q[CORR_PILOT_L]) : prompt_t'(c_sum_q[CORR_B1I_L]);
     end
   end
 
@@ -582,7 +595,8 @@ module lnt_dump_accum
   // Back end
 
   lnt_dump_sum #(
-      .PROMPT_W(PROMPT_W)
+      .PROMPT_W (PROMPT_W),
+      .FLL_TERMS(FLL_TERMS)
   ) u_sum (
       .clk           (clk),
       .rst_n         (rst_n),

@@ -23,8 +23,13 @@ module lnt_dump_fll
 
   localparam int unsigned LOW_W = 13;
   localparam int unsigned HIGH_W = PROMPT_W - LOW_W;
-  localparam int unsigned PART_W = 2 * HIGH_W;
+  localparam int unsigned PART_OP_W = HIGH_W;
+  localparam int unsigned PART_W = 2 * PART_OP_W;
   localparam int unsigned SUM_W = 2 * PROMPT_W + 2;
+
+  if (HIGH_W < LOW_W + 1) begin : g_width_check
+    $error("lnt_dump_fll needs operands of at least 2 LOW_W + 1 bits");
+  end
 
   typedef struct packed {
     logic signed [PART_W-1:0] high_high;
@@ -35,15 +40,15 @@ module lnt_dump_fll
 
   function automatic parts_t split_product(logic signed [PROMPT_W-1:0] a,
                                            logic signed [PROMPT_W-1:0] b);
-    logic signed [HIGH_W-1:0] a_high;
-    logic signed [HIGH_W-1:0] b_high;
-    logic signed [LOW_W:0] a_low;
-    logic signed [LOW_W:0] b_low;
+    logic signed [PART_OP_W-1:0] a_high;
+    logic signed [PART_OP_W-1:0] b_high;
+    logic signed [PART_OP_W-1:0] a_low;
+    logic signed [PART_OP_W-1:0] b_low;
     parts_t parts;
     a_high = signed'(a[PROMPT_W-1:LOW_W]);
     b_high = signed'(b[PROMPT_W-1:LOW_W]);
-    a_low = signed'({1'b0, a[LOW_W-1:0]});
-    b_low = signed'({1'b0, b[LOW_W-1:0]});
+    a_low = signed'(PART_OP_W'(a[LOW_W-1:0]));
+    b_low = signed'(PART_OP_W'(b[LOW_W-1:0]));
     parts.high_high = PART_W'(a_high * b_high);
     parts.high_low = PART_W'(a_high * b_low);
     parts.low_high = PART_W'(a_low * b_high);

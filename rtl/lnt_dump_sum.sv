@@ -5,7 +5,8 @@
 module lnt_dump_sum
   import lnt_pkg::*;
 #(
-    parameter int unsigned PROMPT_W = ACC_W + 1
+    parameter int unsigned PROMPT_W  = ACC_W + 1,
+    parameter int unsigned FLL_TERMS = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -32,10 +33,10 @@ module lnt_dump_sum
     input acc_t        [NUM_CORRELATORS-1:0] op_sum_q,
     input logic                              op_nh_negate,
     input logic                              op_sec_negate,
-    input logic signed [       PROMPT_W-1:0] op_h1_re,
-    input logic signed [       PROMPT_W-1:0] op_h1_im,
-    input logic signed [       PROMPT_W-1:0] op_h2_re,
-    input logic signed [       PROMPT_W-1:0] op_h2_im,
+    input logic signed [FLL_TERMS-1:0][PROMPT_W-1:0] op_h1_re,
+    input logic signed [FLL_TERMS-1:0][PROMPT_W-1:0] op_h1_im,
+    input logic signed [FLL_TERMS-1:0][PROMPT_W-1:0] op_h2_re,
+    input logic signed [FLL_TERMS-1:0][PROMPT_W-1:0] op_h2_im,
 
     // Channels with an operation in these stages
     output logic [NUM_CHANNELS-1:0] busy,
@@ -137,24 +138,40 @@ module lnt_dump_sum
   //--------------------------------------------------------------------------
   // Stage E: FLL products, wipe signs, state read
 
-  logic signed [FLL_W-1:0] f_cross;
-  logic signed [FLL_W-1:0] f_dot;
+  typedef logic signed [FLL_W-1:0] fll_sum_t;
+
+  fll_sum_t [FLL_TERMS-1:0] f_cross;
+  fll_sum_t [FLL_TERMS-1:0] f_dot;
+  logic signed [FLL_W-1:0] f_cross_sum;
+  logic signed [FLL_W-1:0] f_dot_sum;
   state_t state_read;
   logic [NUM_CORRELATORS-1:0] e_negate;
 
-  lnt_dump_fll #(
-      .PROMPT_W(PROMPT_W)
-  ) u_fll (
-      .clk(clk),
-      .rst_n(rst_n),
-      .start(op_valid && op_fll_product && !op_init),
-      .h1_re(op_h1_re),
-      .h1_im(op_h1_im),
-      .h2_re(op_h2_re),
-      .h2_im(op_h2_im),
-      .cross_sum(f_cross),
-      .dot_sum(f_dot)
-  );
+  for (genvar t = 0; t < FLL_TERMS; t++) begin : g_fll
+    lnt_dump_fll #(
+        .PROMPT_W(PROMPT_W)
+    ) u_fll (
+        .clk(clk),
+        .rst_n(rst_n),
+        .start(op_valid && op_fll_product && !op_init),
+        .h1_re(signed'(op_h1_re[t])),
+        .h1_im(signed'(op_h1_im[t])),
+        .h2_re(signed'(op_h2_re[t])),
+        .h2_im(signed'(op_h2_im[t])),
+        .cross_sum(f_cross[t]),
+        .dot_sum(f_dot[t])
+    );
+  end
+
+  // The three products and the state add in one carry-save tree
+  always_comb begin
+    f_cross_sum = FLL_ZERO;
+    f_dot_sum = FLL_ZERO;
+    for (int unsigned t = 0; t < FLL_TERMS; t++) begin
+      f_cross_sum = f_cross_sum + f_cross[t];
+      f_dot_sum = f_dot_sum + f_dot[t];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -275,8 +292,8 @@ module lnt_dump_sum
         f_next.sum_i[k] = signed'(unsigned'(f_base.sum_i[k]) + f_add_i[k] + word_t'(f_negate[k]));
         f_next.sum_q[k] = signed'(unsigned'(f_base.sum_q[k]) + f_add_q[k] + word_t'(f_negate[k]));
       end
-      f_next.fll_cross = f_base.fll_cross + (f_flags.fll_product ? f_cross : FLL_ZERO);
-      f_next.fll_dot = f_base.fll_dot + (f_flags.fll_product ? f_dot : FLL_ZERO);
+      f_next.fll_cross = f_base.fll_cross + (f_flags.fll_product ? f_cross_sum : FLL_ZERO);
+      f_next.fll_dot = f_base.fll_dot + (f_flags.fll_product ? f_dot_sum : FLL_ZERO);
       f_next.sym_i = signed'(unsigned'(f_base.sym_i) + f_sym_add_i + word_t'(f_sym_carry));
       f_next.sym_q = signed'(unsigned'(f_base.sym_q) + f_sym_add_q + word_t'(f_sym_carry));
       f_next.start_epoch = f_flags.fresh ? f_tag.epoch : f_base.start_epoch;

@@ -145,6 +145,8 @@ module lnt_loop
       .shadow(shadow)
   );
 
+  assign shadow.f_sc = f_sc;
+
   // Events
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin

@@ -8,6 +8,7 @@ package lnt_loop_pkg;
   localparam int unsigned MANTISSA_W = 24;
   localparam int unsigned COEF_SHIFT_W = 6;
   localparam int unsigned LOG2_W = 3;
+  localparam int unsigned ROUNDS_W = 2;
   localparam int unsigned PULLIN_COUNT_W = 8;
   localparam int unsigned N2_W = 9;
   localparam int unsigned GC_W = 16;
@@ -43,6 +44,8 @@ package lnt_loop_pkg;
   typedef struct packed {
     coef_t [NUM_COEFS-1:0] coef;
     logic [LOG2_W-1:0] pullin_log2;
+    logic fll_long;
+    logic [ROUNDS_W-1:0] pullin_rounds;
   } profile_t;
 
   // Mode table constants, round(2^32 / ratio)
@@ -67,6 +70,7 @@ package lnt_loop_pkg;
     logic [STATE_W-1:0] z;
     logic [STATE_W-1:0] pullin_sum;
     logic [PULLIN_COUNT_W-1:0] pullin_count;
+    logic [ROUNDS_W-1:0] pullin_round;
     logic [GEN_W-1:0] gen;
     mode_e mode;
     logic [SPACING_W-1:0] spacing_b1i;
@@ -74,6 +78,7 @@ package lnt_loop_pkg;
     logic [PROFILE_W-1:0] profile_pullin;
     logic [PROFILE_W-1:0] profile_lock;
     logic [PROFILE_W-1:0] profile_coherent;
+    logic [PROFILE_W-1:0] profile_freq;
   } state_row_t;
 
   localparam int unsigned STATE_ROW_W = $bits(state_row_t);

@@ -18,12 +18,15 @@ module lnt_loop_regs
   localparam int unsigned PROFILE_AREA_W = PROFILE_BLOCK_W + PROFILE_W;
   localparam int unsigned REG_INDEX_W = PROFILE_BLOCK_W - 2;
   localparam int unsigned MANTISSA_LSB = 8;
+  localparam int unsigned FLL_LONG_BIT = 8;
+  localparam int unsigned ROUNDS_LSB = 12;
 
   localparam logic [REG_INDEX_W-1:0] PULLIN_AVG_INDEX = REG_INDEX_W'(NUM_COEFS);
   localparam logic [OFFSET_W-1:0] F_SC_OFFSET = 12'h400;
   localparam logic [OFFSET_W-1:0] F_TICK_OFFSET = 12'h404;
 
   localparam logic [LOG2_W-1:0] PULLIN_LOG2_RESET = 3'd4;
+  localparam logic [ROUNDS_W-1:0] PULLIN_ROUNDS_RESET = 2'd1;
   localparam logic [FREQ_W-1:0] F_SC_RESET = 32'h5BA9_2A30;
   localparam logic [FREQ_W-1:0] F_TICK_RESET = 32'h0D18_2A99;
 
@@ -50,6 +53,7 @@ module lnt_loop_regs
   logic hit_f_sc;
   logic hit_f_tick;
   logic mapped;
+  logic refused;
   logic error;
   logic write_ok;
   coef_t read_coef;
@@ -72,7 +76,9 @@ module lnt_loop_regs
   assign hit_f_tick = offset == F_TICK_OFFSET;
 
   assign mapped = hit_coef || hit_pullin_avg || hit_f_sc || hit_f_tick;
-  assign error = !in_window || !aligned || !mapped || (reg_bus.req_write && !full_strobe);
+  assign refused = reg_bus.req_write && hit_pullin_avg &&
+      (reg_bus.req_wdata[ROUNDS_LSB+:ROUNDS_W] == '0);
+  assign error = !in_window || !aligned || !mapped || (reg_bus.req_write && !full_strobe) || refused;
   assign write_ok = access && reg_bus.req_write && !error;
 
   // Writable registers
@@ -81,6 +87,8 @@ module lnt_loop_regs
       for (int unsigned p = 0; p < NUM_PROFILES; p++) begin
         profiles_q[p].coef <= '0;
         profiles_q[p].pullin_log2 <= PULLIN_LOG2_RESET;
+        profiles_q[p].fll_long <= 1'b0;
+        profiles_q[p].pullin_rounds <= PULLIN_ROUNDS_RESET;
       end
       f_sc_q   <= F_SC_RESET;
       f_tick_q <= F_TICK_RESET;
@@ -95,6 +103,8 @@ module lnt_loop_regs
       end
       if (hit_pullin_avg) begin
         profiles_q[profile].pullin_log2 <= reg_bus.req_wdata[LOG2_W-1:0];
+        profiles_q[profile].fll_long <= reg_bus.req_wdata[FLL_LONG_BIT];
+        profiles_q[profile].pullin_rounds <= reg_bus.req_wdata[ROUNDS_LSB+:ROUNDS_W];
       end
       if (hit_f_sc) begin
         f_sc_q <= reg_bus.req_wdata;
@@ -125,7 +135,9 @@ module lnt_loop_regs
       };
     end
     if (hit_pullin_avg) begin
-      read_data = REG_DATA_W'(profiles_q[profile].pullin_log2);
+      read_data[LOG2_W-1:0] = profiles_q[profile].pullin_log2;
+      read_data[FLL_LONG_BIT] = profiles_q[profile].fll_long;
+      read_data[ROUNDS_LSB+:ROUNDS_W] = profiles_q[profile].pullin_rounds;
     end
     if (hit_f_sc) begin
       read_data = f_sc_q;

@@ -73,11 +73,13 @@ module lnt_loop_seq
     logic [EPOCH_W-1:0] epoch;
     logic [EPOCHS_W-1:0] epochs;
     chan_state_e state;
+    logic freq_pull;
     logic commit;
     logic sc_closed;
     logic step_b1c;
     logic [WORD_W-1:0] e_pll;
     logic [WORD_W-1:0] e_fll;
+    logic [WORD_W-1:0] e_fll_long;
     logic [WORD_W-1:0] dll;
     logic [WORD_W-1:0] e_sc;
     logic [FREQ_W-1:0] b1c_freq;
@@ -94,6 +96,7 @@ module lnt_loop_seq
     logic [PROFILE_W-1:0] profile_pullin;
     logic [PROFILE_W-1:0] profile_lock;
     logic [PROFILE_W-1:0] profile_coherent;
+    logic [PROFILE_W-1:0] profile_freq;
   } config_t;
 
   seq_state_e state_q;
@@ -112,6 +115,8 @@ module lnt_loop_seq
   // Operands of the update, taken at the load
   config_t config_q;
   logic [PULLIN_COUNT_W-1:0] pullin_count_q;
+  logic [ROUNDS_W-1:0] pullin_round_q;
+  logic [LOG2_W-1:0] pullin_log2_q;
   logic b1i_carrier_q;
   logic b1i_derived_q;
   logic pullin_sum_q;
@@ -123,7 +128,8 @@ module lnt_loop_seq
   logic signed [WORD_W-1:0] span_k_neg_q;
   logic signed [WORD_W-1:0] span_k1_neg_q;
   logic [GC_W-1:0] gc_q;
-  profile_t profile_q;
+  coef_t [NUM_COEFS-1:0] coef_q;
+  logic fll_long_q;
   logic [FREQ_W-1:0] f_sc_q;
   logic [FREQ_W-1:0] f_tick_q;
 
@@ -135,8 +141,11 @@ module lnt_loop_seq
   config_t row_config;
   logic sc_closed;
   logic [PROFILE_W-1:0] profile_sel;
+  logic [LOG2_W-1:0] pullin_log2;
+  logic [ROUNDS_W-1:0] pullin_rounds;
   logic [PULLIN_COUNT_W-1:0] pullin_target;
   logic pullin_sum;
+  logic pullin_last;
   logic [GC_W-1:0] gc;
   logic [GC_W-1:0] gc_pilot;
   logic mode_b1i_carrier;
@@ -179,7 +188,8 @@ module lnt_loop_seq
           spacing_b1c: ram_rd_data.spacing_b1c,
           profile_pullin: ram_rd_data.profile_pullin,
           profile_lock: ram_rd_data.profile_lock,
-          profile_coherent: ram_rd_data.profile_coherent
+          profile_coherent: ram_rd_data.profile_coherent,
+          profile_freq: ram_rd_data.profile_freq
       };
   assign stale = (state_q == SEQ_LOAD) && (!started || (ram_rd_data.gen != record_q.gen));
   assign run = (state_q == SEQ_LOAD) && !stale && record_q.commit;
@@ -190,15 +200,23 @@ module lnt_loop_seq
 
   always_comb begin
     case (record_q.state)
-      STATE_PULL_IN: profile_sel = ram_rd_data.profile_pullin;
+      STATE_PULL_IN: begin
+        profile_sel = record_q.freq_pull ? ram_rd_data.profile_freq : ram_rd_data.profile_pullin;
+      end
       STATE_COHERENT: profile_sel = ram_rd_data.profile_coherent;
       default: profile_sel = ram_rd_data.profile_lock;
     endcase
   end
 
-  assign pullin_target = PULLIN_COUNT_W'(1'b1) << profiles[profile_sel].pullin_log2;
+  // Pull-in rounds follow the PULLIN profile, also while the FREQ profile runs.
+  // A round ends once its count reaches the target, so a smaller LOG2 written
+  // in mid-round ends it at the next update.
+  assign pullin_log2 = profiles[ram_rd_data.profile_pullin].pullin_log2;
+  assign pullin_rounds = profiles[ram_rd_data.profile_pullin].pullin_rounds;
+  assign pullin_target = PULLIN_COUNT_W'(1'b1) << pullin_log2;
   assign pullin_sum = (record_q.state == STATE_PULL_IN) &&
-      (ram_rd_data.pullin_count < pullin_target);
+      (ram_rd_data.pullin_round < pullin_rounds);
+  assign pullin_last = pullin_sum && (ram_rd_data.pullin_count >= pullin_target - 1'b1);
 
   // Gc for pilot E-L, round((32 - 3 S_C) 2^15 / 48); other spacings are refused
   always_comb begin
@@ -242,11 +260,13 @@ module lnt_loop_seq
           epoch: req.req.epoch,
           epochs: req.req.epochs,
           state: req.req.state,
+          freq_pull: req.req.freq_pull,
           commit: req.req.commit,
           sc_closed: req.req.sc_closed,
           step_b1c: req.req.step_b1c,
           e_pll: unsigned'(req.req.e_pll),
           e_fll: unsigned'(req.req.e_fll),
+          e_fll_long: unsigned'(req.req.e_fll_long),
           dll: unsigned'(req.req.dll),
           e_sc: unsigned'(req.req.e_sc),
           b1c_freq: req.req.in_force.b1c_freq,
@@ -265,6 +285,8 @@ module lnt_loop_seq
     if (!rst_n) begin
       config_q <= '0;
       pullin_count_q <= '0;
+      pullin_round_q <= '0;
+      pullin_log2_q <= '0;
       b1i_carrier_q <= 1'b0;
       b1i_derived_q <= 1'b0;
       pullin_sum_q <= 1'b0;
@@ -276,16 +298,19 @@ module lnt_loop_seq
       span_k_neg_q <= '0;
       span_k1_neg_q <= '0;
       gc_q <= '0;
-      profile_q <= '0;
+      coef_q <= '0;
+      fll_long_q <= 1'b0;
       f_sc_q <= '0;
       f_tick_q <= '0;
     end else if (run) begin
       config_q <= row_config;
-      pullin_count_q <= ram_rd_data.pullin_count + PULLIN_COUNT_W'(pullin_sum);
+      pullin_count_q <= pullin_last ? '0 : ram_rd_data.pullin_count + PULLIN_COUNT_W'(pullin_sum);
+      pullin_round_q <= ram_rd_data.pullin_round + ROUNDS_W'(pullin_last);
+      pullin_log2_q <= pullin_log2;
       b1i_carrier_q <= mode_b1i_carrier;
       b1i_derived_q <= (ram_rd_data.mode == MODE_B1I_BPSK_LIKE) || (ram_rd_data.mode == MODE_JOINT);
       pullin_sum_q <= pullin_sum;
-      pullin_last_q <= pullin_sum && (ram_rd_data.pullin_count == pullin_target - 1'b1);
+      pullin_last_q <= pullin_last;
       f_k_q <= mode_b1i_carrier ? record_q.b1i_freq : record_q.b1c_freq;
       f_k1_q <= mode_b1i_carrier ? record_q.next_b1i_freq : record_q.next_b1c_freq;
       e_sc_q <= sc_closed ? record_q.e_sc : '0;
@@ -293,7 +318,8 @@ module lnt_loop_seq
       span_k_neg_q <= signed'(-WORD_W'(span_k_q));
       span_k1_neg_q <= signed'(-WORD_W'(span_k1_q));
       gc_q <= gc;
-      profile_q <= profiles[profile_sel];
+      coef_q <= profiles[profile_sel].coef;
+      fll_long_q <= profiles[profile_sel].fll_long;
       f_sc_q <= f_sc;
       f_tick_q <= f_tick;
     end
@@ -325,7 +351,7 @@ module lnt_loop_seq
       A_REG_LO: a_value = regs[uop.a_reg][WORD_W-1:0];
       A_REG_HI: a_value = regs[uop.a_reg][STATE_W-1:WORD_W];
       A_E_PLL: a_value = record_q.e_pll;
-      A_E_FLL: a_value = record_q.e_fll;
+      A_E_FLL: a_value = fll_long_q ? record_q.e_fll_long : record_q.e_fll;
       A_DLL: a_value = record_q.dll;
       A_E_SC: a_value = e_sc_q;
       A_F_K: a_value = f_k_q;
@@ -338,10 +364,10 @@ module lnt_loop_seq
 
   // Operand B
   always_comb begin
-    coef = profile_q.coef[COEF_PLL_K1];
+    coef = coef_q[COEF_PLL_K1];
     for (int unsigned i = 0; i < NUM_COEFS; i++) begin
       if (uop.coef == coef_e'(i)) begin
-        coef = profile_q.coef[i];
+        coef = coef_q[i];
       end
     end
   end
@@ -377,7 +403,7 @@ module lnt_loop_seq
       end
       SHIFT_PULLIN: begin
         shift_left   = 1'b1;
-        shift_amount = WORD_SHIFT - COEF_SHIFT_W'(profile_q.pullin_log2);
+        shift_amount = WORD_SHIFT - COEF_SHIFT_W'(pullin_log2_q);
       end
       SHIFT_DELTA: begin
         shift_left   = 1'b0;
@@ -413,20 +439,23 @@ module lnt_loop_seq
   // Finish: state write-back and the words to the shadow writer
   assign finish = (state_q == SEQ_DRAIN) && mac_idle && writer_idle;
 
+  // The round's sum restarts after its correction
   assign update_row = state_row_t'{
           v: regs[R_V],
           a: regs[R_A],
           u: regs[R_U],
           z: regs[R_Z],
-          pullin_sum: regs[R_PS],
+          pullin_sum: pullin_last_q ? '0 : regs[R_PS],
           pullin_count: pullin_count_q,
+          pullin_round: pullin_round_q,
           gen: record_q.gen,
           mode: config_q.mode,
           spacing_b1i: config_q.spacing_b1i,
           spacing_b1c: config_q.spacing_b1c,
           profile_pullin: config_q.profile_pullin,
           profile_lock: config_q.profile_lock,
-          profile_coherent: config_q.profile_coherent
+          profile_coherent: config_q.profile_coherent,
+          profile_freq: config_q.profile_freq
       };
 
   assign update_take = finish;
@@ -455,6 +484,7 @@ module lnt_loop_seq
         start_config.profile_pullin = cfg.chan[c].profile_pullin;
         start_config.profile_lock = cfg.chan[c].profile_lock;
         start_config.profile_coherent = cfg.chan[c].profile_coherent;
+        start_config.profile_freq = cfg.chan[c].profile_freq;
       end
     end
   end
@@ -469,13 +499,15 @@ module lnt_loop_seq
           z: '0,
           pullin_sum: '0,
           pullin_count: '0,
+          pullin_round: '0,
           gen: start.req_gen,
           mode: start_config.mode,
           spacing_b1i: start_config.spacing_b1i,
           spacing_b1c: start_config.spacing_b1c,
           profile_pullin: start_config.profile_pullin,
           profile_lock: start_config.profile_lock,
-          profile_coherent: start_config.profile_coherent
+          profile_coherent: start_config.profile_coherent,
+          profile_freq: start_config.profile_freq
       };
 
   // State RAM writes, a start or a finished update. The start's write and its

@@ -18,7 +18,8 @@ bind lnt_disc lnt_disc_chk u_disc_chk (
     .cordic_in_valid (cordic_valid),
     .cordic_out_valid(result_valid),
     .cordic_out_slot (result_id.slot),
-    .front_issue     (|front_q),
+    .front_issue     (front_q[AT_PROMPT_B1I] || front_q[AT_EARLY] || front_q[AT_LATE] ||
+                      front_q[AT_FLL] || front_q[AT_PROMPT_PILOT] || front_q[AT_FLL_LONG]),
     .dll_issue       (dll_issue_q),
     .pll_metric_issue(pll_metric_valid),
     .sc_metric_issue (sc_metric_valid),

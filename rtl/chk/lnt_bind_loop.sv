@@ -25,7 +25,12 @@ bind lnt_loop lnt_loop_chk u_loop_chk (
     .ram_wr_mode(ram_wr_data.mode),
     .ram_wr_v(ram_wr_data.v),
     .ram_wr_integrators({
-      ram_wr_data.a, ram_wr_data.u, ram_wr_data.z, ram_wr_data.pullin_sum, ram_wr_data.pullin_count
+      ram_wr_data.a,
+      ram_wr_data.u,
+      ram_wr_data.z,
+      ram_wr_data.pullin_sum,
+      ram_wr_data.pullin_count,
+      ram_wr_data.pullin_round
     }),
     .run(u_seq.run),
     .load_en(load_en),
@@ -34,5 +39,6 @@ bind lnt_loop lnt_loop_chk u_loop_chk (
     .issue_valid(issue_valid),
     .issue(issue),
     .mac_idle(mac_idle),
-    .update_take(update_take)
+    .update_take(update_take),
+    .profiles(profiles)
 );

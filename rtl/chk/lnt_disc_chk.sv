@@ -35,6 +35,7 @@ module lnt_disc_chk
 
   localparam int unsigned BOARD_DEPTH = 2 * NUM_DISC_SLOTS;
   localparam int unsigned BOARD_W = $clog2(BOARD_DEPTH);
+  localparam angle_t FLL_LONG_LIMIT = angle_t'(1) <<< 29;
 
   // Cycles from the take to the record's last result
   localparam int unsigned DONE_DELAY = AT_DONE - AT_TAKE;
@@ -192,6 +193,16 @@ module lnt_disc_chk
   assert property (disable iff (!rst_n)
       give |-> disc.pref_pilot == chosen_q[give_ptr_q].pref_pilot &&
       disc.pll_four_quadrant == chosen_q[give_ptr_q].four_quadrant);
+
+  // One-epoch FLL: within an eighth of a cycle, and 0 without a one-epoch
+  // predecessor
+  a_fll_long_range :
+  assert property (disable iff (!rst_n)
+      disc_valid |-> (disc.e_fll_long >= -FLL_LONG_LIMIT) && (disc.e_fll_long <= FLL_LONG_LIMIT));
+
+  a_fll_long_zero :
+  assert property (disable iff (!rst_n)
+      disc_valid && (disc.first || (disc.epochs != EPOCHS_W'(1'b1))) |-> disc.e_fll_long == '0);
 
   a_held_limit :
   assert property (disable iff (!rst_n) held_q <= int'(NUM_DISC_SLOTS));

@@ -6,7 +6,7 @@ module lnt_loop_chk
   import lnt_loop_pkg::*;
 #(
     parameter  int unsigned BOARD_DEPTH   = 4,
-    localparam int unsigned INTEGRATORS_W = 4 * STATE_W + PULLIN_COUNT_W
+    localparam int unsigned INTEGRATORS_W = 4 * STATE_W + PULLIN_COUNT_W + ROUNDS_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -50,7 +50,9 @@ module lnt_loop_chk
     input logic   issue_valid,
     input issue_t issue,
     input logic   mac_idle,
-    input logic   update_take
+    input logic   update_take,
+
+    input profile_t [NUM_PROFILES-1:0] profiles
 );
 
   localparam int unsigned NUM_FIELDS = 5;
@@ -95,6 +97,17 @@ module lnt_loop_chk
   logic [PIPE_DEPTH-1:0] pipe_valid_q;
   reg_e [PIPE_DEPTH-1:0] pipe_dst_q;
   logic operand_pending;
+
+  logic profiles_rounds_ok;
+
+  always_comb begin
+    profiles_rounds_ok = 1'b1;
+    for (int unsigned p = 0; p < NUM_PROFILES; p++) begin
+      if (profiles[p].pullin_rounds == '0) begin
+        profiles_rounds_ok = 1'b0;
+      end
+    end
+  end
 
   assign accept = req_valid && req_ready;
   assign accept_current = accept && (req.channel < CHAN_W'(NUM_CHANNELS)) &&
@@ -312,6 +325,17 @@ module lnt_loop_chk
       !board_hit_start && !row_open_q &&
       !(load_channel_valid_q && (load_channel_q == start_channel)));
 
+  // Nothing of a channel's old run reaches its new one: every row write-back
+  // and every shadow write carries the generation of the latest start
+  a_update_gen_current :
+  assert property (disable iff (!rst_n) update_take |->
+      ram_wr_en && (ram_wr_gen == gen_model_q[ram_wr_addr]));
+
+  a_shadow_gen_current :
+  assert property (disable iff (!rst_n) shadow_take |->
+      (shadow_write.channel < CHAN_W'(NUM_CHANNELS)) &&
+      (shadow_write.gen == gen_model_q[shadow_write.channel]));
+
   // State RAM: no write to a row read in the same cycle, none to a row held by
   // an update other than its own write-back, and no update from an unwritten row
   a_ram_collision :
@@ -326,6 +350,10 @@ module lnt_loop_chk
 
   a_ram_addr_range :
   assert property (disable iff (!rst_n) ram_wr_en |-> ram_wr_addr < CHAN_W'(NUM_CHANNELS));
+
+  // A refused write never leaves a profile without a pull-in round
+  a_rounds_nonzero :
+  assert property (disable iff (!rst_n) profiles_rounds_ok);
 
   // Datapath: loads and write-backs on an empty pipeline, operands never in flight
   a_load_idle :
