@@ -4,10 +4,12 @@ lnt_chan_seq sequencer
 
 lnt_chan_seq runs the tracking state machine of every channel. It takes one
 discriminator record per integration from lnt_disc, lets the record move its
-channel's dwell and loss counts, and passes it on to lnt_loop as a loop request
-that says in which state the integration ran and whether the loop may commit
-its update. Alongside, it finds the B1I NH phase (bit sync), checks the pilot
-polarity before the PLL goes four-quadrant, and holds the sequencer registers.
+channel's dwell, lock and loss counts, and passes it on to lnt_loop as a loop
+request that says in which state the integration ran and whether the loop may
+commit its update. Alongside, it finds the B1I NH phase (bit sync), checks the
+pilot polarity before the PLL goes four-quadrant, resolves the subcarrier
+ambiguity of joint mode, asks lnt_acq to search for a lost channel, hands a
+detected signal off to lnt_nco, and holds the sequencer registers.
 
 A record runs through a six-stage pipeline. The first five stages work on the
 record alone and on per-channel histories that only this pipeline writes. The
@@ -61,6 +63,18 @@ Ports
    * - events
      - lnt_event_if.chan_seq
      - chan_event, one cycle for every enabled event
+   * - search
+     - lnt_search_if.seq
+     - Requests to lnt_acq (pending, from_loss, d_last, cancel) and results
+   * - handoff
+     - lnt_handoff_if.seq
+     - Handoff starts to lnt_nco, and the sample index the handoff starts from
+   * - loop_params
+     - lnt_shadow_if.params
+     - LOOP_F_SC and LOOP_F_TICK for d_last and the handoff words
+   * - start
+     - lnt_start_if.seq
+     - Entry length checks (b1i_ok, pilot_ok) for ACQUIRE
 
 
 Files
@@ -73,15 +87,20 @@ Files
    * - File
      - Contents
    * - lnt_chan_seq.sv
-     - Queues, output assembly, the seqctl and chstat levels
+     - Queues, output assembly, phase writes, the seqctl and chstat levels
    * - lnt_chan_seq_pipe.sv
-     - Record pipeline, bit sync and pilot polarity with their histories
+     - Record pipeline, bit sync, pilot polarity and the ambiguity window
+       with their histories
    * - lnt_chan_seq_ctrl.sv
-     - State machines, counts, run changes and commands
+     - State machines, counts, requests, run changes and commands
+   * - lnt_chan_seq_launch.sv
+     - Detections waiting for a handoff, phase clears and the start offer
+   * - lnt_chan_seq_handoff.sv
+     - Start context of a handoff, one at a time
    * - lnt_chan_seq_regs.sv
      - Register window, event bits, SEQ_EVENT_SUMMARY and chan_event
    * - lnt_chan_seq_pkg.sv
-     - Types shared by the four
+     - Types shared by the submodules
    * - chk/lnt_chan_seq_chk.sv
      - Assertions, bound by chk/lnt_bind_chan_seq.sv
 
@@ -99,12 +118,15 @@ Record pipeline
      - Lock flags against the thresholds. Reads the channel's history and
        writes the record in as the new previous record. Pilot sum and epoch
        count of the open window. Epoch tag times 52,429 for the tag modulo 20.
+       r N_cur of the ambiguity window. The Doppler a search would start from.
    * - 2
      - Eight 17 x 17 partial products of Re(P_E) Re(P_E-1) and
-       Im(P_E) Im(P_E-1). Residue E mod 20.
+       Im(P_E) Im(P_E-1). Residue E mod 20. Ambiguity sum (49 bits) and
+       epochs.
    * - 3
      - Sum of the partial products (66 bits) and its sign, the transition bit.
        Expected transitions of the 20 offsets, rotated by the residue.
+       Ambiguity sum against plus and minus epochs times 2^30.
    * - 4
      - Reads the channel's 20 scores and pair count and adds the matches.
    * - 5
@@ -129,10 +151,9 @@ first flag is set or its generation differs from the stored one.
 States
 ======
 
-The states with logic are IDLE, HANDOFF, PULL_IN, PLL_LOCK and REACQ. In the
-update stage a record acts on its channel only when its generation is the
-channel's present one (chanctl.gen), the channel is not in manual operation and
-the state is a tracking state (PULL_IN or later). Such a record adds its
+In the update stage a record acts on its channel only when its generation is
+the channel's present one (chanctl.gen), the channel is not in manual operation
+and the state is a tracking state (PULL_IN to FALLBACK). Such a record adds its
 epochs to the counts:
 
 .. list-table::
@@ -144,20 +165,38 @@ epochs to the counts:
    * - dwell
      - Epochs in the present state, 17 bits, saturating
    * - held
-     - Epochs PLL_LOCKED has held, cleared when it is false
+     - Epochs PLL_LOCKED has held in this state, cleared when it is false
+   * - sc_held
+     - Epochs SC_LOCKED has held in this state, cleared when it is false
    * - code_miss
      - Epochs CODE_LOCKED has been false, cleared when it is true
    * - pll_miss
      - Epochs PLL_LOCKED has been false, cleared when it is true
+   * - sc_miss
+     - Epochs SC_LOCKED has been false, cleared when it is true
 
-The transitions follow the state table of the specification. PULL_IN ends once
-dwell reaches SEQ_DWELL_PULLIN, in PLL_LOCK when that record is CODE_LOCKED and
-in REACQ with CODE_LOSS otherwise. In PLL_LOCK the lock is declared when held
-reaches SEQ_DWELL_PLL, and if dwell reaches SEQ_DWELL_PLL + SEQ_LOSS_COUNT
-first, the channel goes to REACQ with CARRIER_LOSS. From PLL_LOCK on, code_miss
-reaching SEQ_LOSS_COUNT gives REACQ with CODE_LOSS, and after the declaration
-pll_miss reaching it gives REACQ with CARRIER_LOSS. When both hit on the same
-record, both event bits are set.
+The transitions follow the state table of the specification. We evaluate all
+of them from the counts after the record and take one, in this order:
+
+1. A loss from PLL_LOCK on: REACQ. code_miss reaching SEQ_LOSS_COUNT gives
+   CODE_LOSS, and once the lock is declared pll_miss reaching it gives
+   CARRIER_LOSS. PLL_LOCK without a declaration within SEQ_DWELL_PLL +
+   SEQ_LOSS_COUNT epochs is a CARRIER_LOSS too. Both bits are set when both
+   hit on the same record.
+2. The end of PULL_IN, once dwell reaches SEQ_DWELL_PULLIN: PLL_LOCK when that
+   record is CODE_LOCKED, and REACQ with CODE_LOSS otherwise.
+3. A subcarrier fallback: SC_ENABLE without AMBIGUITY within SEQ_DWELL_SC +
+   SEQ_LOSS_COUNT epochs, or sc_miss reaching SEQ_LOSS_COUNT in AMBIGUITY or
+   COHERENT. SC_LOSS is set only when the channel leaves COHERENT.
+4. A step forward: the declaration (held reaching SEQ_DWELL_PLL) moves a
+   joint-mode channel to SC_ENABLE, sc_held reaching SEQ_DWELL_SC moves on to
+   AMBIGUITY, a passing window moves on to COHERENT, and FALLBACK returns to
+   SC_ENABLE after SEQ_FALLBACK_DWELL epochs while SC_RETRIES is below
+   RETRY_LIMIT.SC (the retry is counted then).
+
+A new state restarts dwell, held and sc_held. The miss counts and the
+declaration run on through the subcarrier states, so a loss is not hidden by a
+state change. Modes other than 5 stay in PLL_LOCK after the declaration.
 
 For example, with the reset values and one-epoch integrations, a channel
 started with a good signal shows state PULL_IN in the loop requests of its
@@ -165,22 +204,88 @@ first 120 records and PLL_LOCK from record 121 on. If its C/N0 then drops below
 SEQ_CODE_LOCK_THR, the 20th low record takes it to REACQ. That record still
 shows PLL_LOCK but has commit 0, and the channel is stopped one cycle later.
 
-Going to REACQ pulses chanctl.stop and sets REQ_PENDING. There is no
-acquisition engine yet, so the request stays pending until a start, an ACQUIRE
-or a STOP. Entering REACQ, IDLE or HANDOFF clears the counts, the lock
-declaration, the lock flags, C/N0, NH_VALID, SEC_VALID and PILOT_CONFIRMED.
+PULL_IN starts with the frequency-pull phase. A record whose integration began
+while dwell was below SEQ_DWELL_FLL carries freq_pull, so the loop takes the
+FREQ profile for it. Integrations in PULL_IN are one epoch long, so with
+SEQ_DWELL_FLL = 50 the first 50 records of PULL_IN carry freq_pull.
+
+Entering REACQ, IDLE or HANDOFF clears the counts, the lock declaration, the
+lock flags, C/N0, NH_VALID, SEC_VALID and PILOT_CONFIRMED.
+
+Ambiguity window
+----------------
+
+The window is a per-channel history of the pipeline, like the pilot sum. Stage
+1 forms ``r * N_cur`` from the record's in_force.delay_resid, stage 2 adds it
+and the epochs to the stored window, and stage 3 compares the sum with plus and
+minus ``epochs * 2^30`` (a quarter of T_s per epoch). At the update stage a
+record that acts in AMBIGUITY stores the window while it covers fewer than
+SEQ_AMBIG_EPOCHS epochs, and otherwise closes it, passing or not. Every other
+record clears it, so a window always starts inside AMBIGUITY.
+
+The sum is 49 bits wide, enough for 65,554 epochs of a residual of 2^31.
+
+Reacquisition and handoff
+-------------------------
+
+A channel in REACQ has one of three things in hand: a request waiting for the
+queue (REQ_PENDING), a search running, or a detection waiting for its handoff.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Event
+     - Effect
+   * - Loss of lock
+     - REACQ with a request from the loss. d_last is next_b1c_freq of the
+       record (modes 2 to 5), or next_b1i_freq + LOOP_F_SC (mode 1).
+   * - search.take
+     - The search runs. REQ_PENDING clears.
+   * - Result, detected 0
+     - ACQ_TRIES counts the attempt. The request is pending again, or the
+       channel goes to IDLE with ACQ_FAIL once ACQ_TRIES reaches
+       RETRY_LIMIT.ACQ.
+   * - Result, detected 1
+     - The result is written to the detection RAM and the channel waits for
+       its handoff.
+   * - Start taken
+     - HANDOFF, then PULL_IN once run reads 2, as after a host start.
+   * - Start refused
+     - IDLE with ACQ_FAIL.
+
+search.pending is REQ_PENDING outside manual operation, held low in the cycle
+of a cancel so that the engine never sees a withdrawal and the next request of
+a channel together. A cancel is pulsed when a start, STOP, ACQUIRE or MANUAL
+meets a pending or running request. A result for a request that is no longer
+running (it was cancelled) is ignored.
+
+lnt_chan_seq_launch takes the waiting channels in round-robin order, one at a
+time, and only while CTRL.TRACK_EN is 1. It reads the detection from the RAM,
+computes the start with lnt_chan_seq_handoff (about 200 cycles), writes
+DUMP_NH_PHASE and then DUMP_SEC_PHASE with VALID clear (each waits for a cycle
+without a bit sync write) and offers the start on the handoff port. If
+TRACK_EN has dropped meanwhile, it starts over later with a fresh sample
+index. The offer is held until lnt_nco takes it.
+
+A command or a host start withdraws a waiting detection. Before the offer, the
+launch unit drops it. Once the start is offered it can no longer be taken
+back, so when the NCO takes a start whose channel is now IDLE or REACQ, the
+control marks the channel and stops it as soon as run shows the start, without
+a state change.
 
 Run changes and commands
 ------------------------
 
-A start is run going to 1 from 0 or 2. It takes the mode from CH_MODE.MODE and
-puts the channel in HANDOFF, and HANDOFF moves to PULL_IN as soon as run reads
-2. In manual operation a start takes the mode but leaves the state alone, so a
-host can run a channel on its own words without the single-epoch limit of
-PULL_IN. Run going to 0 from HANDOFF or a tracking state is a stop the
-sequencer did not make, and the channel goes to IDLE, with START_LATE when it
-came from 1 and NCO_STATUS.START_LATE is set. The sequencer's own stops find the
-channel in REACQ or IDLE already.
+A start is run going to 1 from 0 or 2. It takes the mode from CH_MODE.MODE,
+withdraws any request, clears ACQ_TRIES and SC_RETRIES, and puts the channel
+in HANDOFF, and HANDOFF moves to PULL_IN as soon as run reads 2. In manual
+operation a start takes the mode but leaves the state alone, so a host can run
+a channel on its own words without the single-epoch limit of PULL_IN. Run
+going to 0 from HANDOFF or a tracking state is a stop the sequencer did not
+make, and the channel goes to IDLE, with START_LATE when it came from 1 and
+NCO_STATUS.START_LATE is set. The sequencer's own stops find the channel in
+REACQ or IDLE already.
 
 .. list-table::
    :header-rows: 1
@@ -189,14 +294,15 @@ channel in REACQ or IDLE already.
    * - Command
      - Effect
    * - ACQUIRE
-     - Stop pulse if the channel runs or starts, REACQ with REQ_PENDING, mode
-       from CH_MODE.MODE. Refused when the mode is 0.
+     - Stop pulse if the channel runs or starts, REACQ with a new request
+       (from_loss 0), mode from CH_MODE.MODE, ACQ_TRIES cleared.
    * - STOP
-     - Stop pulse if the channel runs or starts, IDLE, REQ_PENDING cleared.
+     - Stop pulse if the channel runs or starts, IDLE, request withdrawn.
    * - MANUAL
-     - Sets MANUAL. Records keep their flags and C/N0 but no longer act.
+     - Sets MANUAL. Records keep their flags and C/N0 but no longer act. A
+       running search is cancelled and its request waits until AUTO.
    * - AUTO
-     - Clears MANUAL and the four counts.
+     - Clears MANUAL and the counts.
 
 Host commands are obeyed in manual operation too. A command and a run change
 in the same cycle both apply, the command last.
@@ -206,10 +312,10 @@ Loop requests
 
 The request carries the state before the record acted, so the loop picks the
 profile of the state in which the integration ran. Commit is 1 only for a
-record that acts and does not take its channel out of tracking. sc_closed is 1
-in joint mode in SC_ENABLE, AMBIGUITY and COHERENT, with e_sc the coherent
-error in COHERENT and the non-coherent one otherwise. None of these states is
-reached yet, so sc_closed and e_sc are 0 in practice.
+record that acts and does not take its channel to REACQ. sc_closed is 1 in
+joint mode in SC_ENABLE, AMBIGUITY and COHERENT, with e_sc the coherent error
+in COHERENT and the non-coherent one otherwise, and e_sc is 0 whenever the
+branch is open. freq_pull is described under `States`_.
 
 
 Bit sync
@@ -259,11 +365,16 @@ record of that dump, one integration before the phase leaves force.
 Registers
 =========
 
-The window decodes offsets 0x000 to 0x024, 0x040 and the 24 channel blocks at
+The window decodes offsets 0x000 to 0x028, 0x040 and the 24 channel blocks at
 0x100 + 0x10 c. Everything else in 0x07000 to 0x07FFF answers SLVERR. Writes of
-0 to a dwell, a count or RETRY_LIMIT.ACQ are refused, as are CMD values other
-than 1 to 4 and ACQUIRE on a channel whose mode is 0. SC_RETRIES and ACQ_TRIES
-read 0, because no subcarrier retry or search is made yet.
+0 to a dwell other than SEQ_DWELL_FLL, a count or RETRY_LIMIT.ACQ are refused,
+as are CMD values other than 1 to 4. ACQUIRE is refused when the channel's
+mode is 0, when search.step_ok is 0, or when the entry the search reads has the
+wrong length (start.b1i_ok in mode 1, start.pilot_ok in modes 2 to 5).
+
+SEQ_DWELL_FLL (0x028) has no cross-check against SEQ_DWELL_PULLIN, so the two
+can be written in any order. A frequency-pull phase as long as PULL_IN or
+longer simply covers all of it.
 
 An event sets its bit in SEQ_CH_EVENT in the cycle after the update stage, and
 a set in the cycle of a W1C clear wins. Every occurrence of an event whose
@@ -273,19 +384,31 @@ cleared. Enabling a bit that is already set changes SEQ_EVENT_SUMMARY but does
 not raise chan_event.
 
 
+Verification
+============
+
+The unit testbench in dv/unit/seq drives records, run changes, commands,
+search traffic and handoff answers into lnt_chan_seq alone and checks the loop
+requests, states, events, phase writes, requests and handoff starts. Expected
+handoff starts and ambiguity verdicts come from a small C++ reference of the
+specification's formulas. The cases cover each transition of the state table,
+the loss checks, ambiguity windows that pass and fail (one fails only because
+of its weights), a random run of windows, the retry limits, the ACQUIRE
+refusals, cancels on STOP, ACQUIRE, MANUAL and a start, the wait for TRACK_EN,
+a refused start and a start withdrawn during its offer.
+
+
 Limitations
 ===========
 
-* SC_ENABLE, AMBIGUITY, COHERENT and FALLBACK exist only as encodings and
-  registers. Joint mode stays in PLL_LOCK after the lock is declared, so its
-  subcarrier branch never closes and the combined delay is never valid.
-* REACQ keeps its request pending, since no acquisition engine takes it. The
-  Doppler the search would start from is not kept either.
 * A host STOP written to NCO_START on a channel that is already stopped does not
   reach the sequencer, so it does not cancel a pending request. The STOP
   command does.
-* A handoff from the acquisition engine will clear both phase registers. A host
-  start does not, because the host may have written the phases for it.
+* A host start does not clear the phase registers, because the host may have
+  written the phases for it. A handoff does.
 * The pilot sum uses the 32 bits of Re(P_C) that lnt_disc delivers. A pilot
   prompt above 2^31 in magnitude wraps, which needs a signal far above any
   real one.
+* A handoff uses CH_MODE.MODE when it is computed. A host that changes the
+  mode of a channel in REACQ gets a start for the new mode from a search made
+  for the old one.

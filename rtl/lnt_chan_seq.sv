@@ -1,8 +1,9 @@
 // Channel sequencer. Each discriminator record runs through a short pipeline
-// that forms lock flags, bit sync and pilot polarity, and at its update stage
-// the channel's state machine acts on it. The fields the loop takes unchanged
-// wait in a queue meanwhile and join the decision there, so one loop request
-// leaves per record and in record order.
+// that forms lock flags, bit sync, pilot polarity and the ambiguity window, and
+// at its update stage the channel's state machine acts on it. The fields the
+// loop takes unchanged wait in a queue meanwhile and join the decision there,
+// so one loop request leaves per record and in record order. A lost channel
+// asks the acquisition engine for a search and is handed off from its result.
 module lnt_chan_seq
   import lnt_pkg::*;
   import lnt_chan_seq_pkg::*;
@@ -19,7 +20,11 @@ module lnt_chan_seq
     lnt_phase_if.sink      phase,
     lnt_cfg_if.sink        cfg,
     lnt_reg_if.slave       reg_bus,
-    lnt_event_if.chan_seq  events
+    lnt_event_if.chan_seq  events,
+    lnt_search_if.seq      search,
+    lnt_handoff_if.seq     handoff,
+    lnt_shadow_if.params   loop_params,
+    lnt_start_if.seq       start
 );
 
   // Four records in flight cover the pipeline at the rate lnt_disc delivers
@@ -58,6 +63,8 @@ module lnt_chan_seq
   logic upd_locked;
   logic upd_commit;
   logic upd_confirmed;
+  logic upd_ambiguity;
+  logic upd_ambig_pass;
   logic upd_step_b1c;
   logic upd_pilot_confirm;
   logic upd_pilot_clear;
@@ -68,6 +75,16 @@ module lnt_chan_seq
   logic nh_wr_valid;
   logic [CHAN_W-1:0] nh_wr_channel;
   logic [NH_OFFSET_W-1:0] nh_wr_offset;
+
+  logic detect;
+  logic [NUM_CHANNELS-1:0] handing;
+  logic hand_done;
+  logic [CHAN_W-1:0] hand_channel;
+  logic hand_refused;
+  logic clear_valid;
+  logic clear_ready;
+  logic [CHAN_W-1:0] clear_channel;
+  logic clear_nh;
 
   seq_status_t [NUM_CHANNELS-1:0] status;
   mode_e [NUM_CHANNELS-1:0] mode;
@@ -86,6 +103,9 @@ module lnt_chan_seq
       .rst_n      (rst_core_n),
       .reg_bus    (reg_bus),
       .cfg_mode   (cfg_mode),
+      .step_ok    (search.step_ok),
+      .b1i_ok     (start.b1i_ok),
+      .pilot_ok   (start.pilot_ok),
       .thr        (thr),
       .dwell      (dwell),
       .cmd_valid  (cmd_valid),
@@ -109,6 +129,7 @@ module lnt_chan_seq
           first: disc.disc.first,
           e_pll: disc.disc.e_pll,
           e_fll: disc.disc.e_fll,
+          e_fll_long: disc.disc.e_fll_long,
           dll: disc.disc.dll,
           e_sc_coherent: disc.disc.e_sc_coherent,
           e_sc_noncoherent: disc.disc.e_sc_noncoherent,
@@ -129,7 +150,10 @@ module lnt_chan_seq
           sc_metric: disc.disc.sc_metric,
           prompt_re: disc.disc.prompt_i_re,
           prompt_im: disc.disc.prompt_i_im,
-          pilot_re: disc.disc.prompt_c_re
+          pilot_re: disc.disc.prompt_c_re,
+          delay_resid: disc.disc.in_force.delay_resid,
+          doppler: (disc.disc.mode == MODE_B1I_LEGACY) ? disc.disc.in_force.next_b1i_freq :
+              disc.disc.in_force.next_b1c_freq
       };
 
   lnt_corr_fifo #(
@@ -153,6 +177,8 @@ module lnt_chan_seq
       .in_valid         (accept),
       .in_rec           (accept_rec),
       .thr              (thr),
+      .ambig_epochs     (dwell.ambig_epochs),
+      .f_sc             (loop_params.f_sc),
       .nh_code          (phase.nh_code),
       .reg_nh_valid     (phase.nh_valid),
       .reg_sec_valid    (phase.sec_valid),
@@ -163,6 +189,8 @@ module lnt_chan_seq
       .upd_locked       (upd_locked),
       .upd_commit       (upd_commit),
       .upd_confirmed    (upd_confirmed),
+      .upd_ambiguity    (upd_ambiguity),
+      .upd_ambig_pass   (upd_ambig_pass),
       .upd_step_b1c     (upd_step_b1c),
       .upd_pilot_confirm(upd_pilot_confirm),
       .upd_pilot_clear  (upd_pilot_clear),
@@ -192,16 +220,55 @@ module lnt_chan_seq
       .upd_locked       (upd_locked),
       .upd_commit       (upd_commit),
       .upd_confirmed    (upd_confirmed),
+      .upd_ambiguity    (upd_ambiguity),
+      .upd_ambig_pass   (upd_ambig_pass),
       .upd_step_b1c     (upd_step_b1c),
       .upd_pilot_confirm(upd_pilot_confirm),
       .upd_pilot_clear  (upd_pilot_clear),
       .upd_bit_sync     (upd_bit_sync),
+      .search_pending   (search.pending),
+      .search_from_loss (search.from_loss),
+      .search_d_last    (search.d_last),
+      .search_cancel    (search.cancel),
+      .search_take      (search.take),
+      .res_valid        (search.res_valid),
+      .res              (search.res),
+      .detect           (detect),
+      .handing          (handing),
+      .hand_done        (hand_done),
+      .hand_channel     (hand_channel),
+      .hand_refused     (hand_refused),
       .decision_valid   (decision_valid),
       .decision         (decision),
       .status           (status),
       .mode             (mode),
       .cn0              (cn0),
       .event_set        (event_set)
+  );
+
+  // Handoff starts
+  lnt_chan_seq_launch u_launch (
+      .clk          (clk_core),
+      .rst_n        (rst_core_n),
+      .track_en     (cfg.ctrl.track_en),
+      .cfg_mode     (cfg_mode),
+      .f_sc         (loop_params.f_sc),
+      .f_tick       (loop_params.f_tick),
+      .detect       (detect),
+      .res          (search.res),
+      .handing      (handing),
+      .hand_done    (hand_done),
+      .hand_channel (hand_channel),
+      .hand_refused (hand_refused),
+      .clear_valid  (clear_valid),
+      .clear_ready  (clear_ready),
+      .clear_channel(clear_channel),
+      .clear_nh     (clear_nh),
+      .offer_valid  (handoff.valid),
+      .offer_ready  (handoff.ready),
+      .offer_start  (handoff.start),
+      .offer_refused(handoff.refused),
+      .index        (handoff.index)
   );
 
   // Decisions wait here with their payloads. Every record with a decision still
@@ -232,12 +299,14 @@ module lnt_chan_seq
         epochs: head_payload.epochs,
         mode: head_payload.mode,
         state: head_decision.state,
+        freq_pull: head_decision.freq_pull,
         first: head_payload.first,
         commit: head_decision.commit,
         sc_closed: head_decision.sc_closed,
         step_b1c: head_decision.step_b1c,
         e_pll: head_payload.e_pll,
         e_fll: head_payload.e_fll,
+        e_fll_long: head_payload.e_fll_long,
         dll: head_payload.dll,
         e_sc: '0,
         in_force: head_payload.in_force
@@ -248,12 +317,13 @@ module lnt_chan_seq
     end
   end
 
-  // NH phase writes of bit sync
-  assign phase_wr.valid = nh_wr_valid;
-  assign phase_wr.channel = nh_wr_channel;
-  assign phase_wr.nh = 1'b1;
-  assign phase_wr.phase_valid = 1'b1;
-  assign phase_wr.offset = SEC_OFFSET_W'(nh_wr_offset);
+  // Phase writes: the NH phase of bit sync, or a clear before a handoff, which waits
+  assign clear_ready = !nh_wr_valid;
+  assign phase_wr.valid = nh_wr_valid || clear_valid;
+  assign phase_wr.channel = nh_wr_valid ? nh_wr_channel : clear_channel;
+  assign phase_wr.nh = nh_wr_valid || clear_nh;
+  assign phase_wr.phase_valid = nh_wr_valid;
+  assign phase_wr.offset = nh_wr_valid ? SEC_OFFSET_W'(nh_wr_offset) : '0;
 
   // Levels
   always_comb begin

@@ -1,10 +1,11 @@
 // Record pipeline of the channel sequencer. Each discriminator record passes
-// six stages that form the lock flags, the pilot polarity sum and, for bit
-// sync, the transition bit of consecutive B1I prompts, the scores of the 20
-// NH offsets and their ranking. In the last stage, the update stage, the
-// control decides what the record does and the histories here are written. A
-// channel's next record arrives only after its previous one has left, so a
-// history read in an early stage is still current at the update stage.
+// six stages that form the lock flags, the pilot polarity sum, the ambiguity
+// window and, for bit sync, the transition bit of consecutive B1I prompts,
+// the scores of the 20 NH offsets and their ranking. In the last stage, the
+// update stage, the control decides what the record does and the histories
+// here are written. A channel's next record arrives only after its previous
+// one has left, so a history read in an early stage is still current at the
+// update stage.
 module lnt_chan_seq_pipe
   import lnt_pkg::*;
   import lnt_chan_seq_pkg::*;
@@ -16,6 +17,8 @@ module lnt_chan_seq_pipe
     input seq_in_t in_rec,
 
     input seq_thr_t                    thr,
+    input logic     [     DWELL_W-1:0] ambig_epochs,
+    input logic     [      FREQ_W-1:0] f_sc,
     input logic     [  MAX_EPOCHS-1:0] nh_code,
     input logic     [NUM_CHANNELS-1:0] reg_nh_valid,
     input logic     [NUM_CHANNELS-1:0] reg_sec_valid,
@@ -28,6 +31,8 @@ module lnt_chan_seq_pipe
     input  logic     upd_locked,
     input  logic     upd_commit,
     input  logic     upd_confirmed,
+    input  logic     upd_ambiguity,
+    output logic     upd_ambig_pass,
     output logic     upd_step_b1c,
     output logic     upd_pilot_confirm,
     output logic     upd_pilot_clear,
@@ -39,14 +44,21 @@ module lnt_chan_seq_pipe
     output logic [NH_OFFSET_W-1:0] phase_wr_offset
 );
 
-  localparam int unsigned PART_W = 17;
-  localparam int unsigned PRODUCT_W = 2 * PART_W;
-  localparam int unsigned DOT_W = 66;
+  // Re(P_E conj(P_E-1)) is formed from the 9 x 9 products of the bytes
+  localparam int unsigned LIMB_W = 8;
+  localparam int unsigned LIMBS = INTG_W / LIMB_W;
+  localparam int unsigned PART_W = 2 * (LIMB_W + 1);
+  localparam int unsigned DOT_W = 2 * INTG_W + 2;
+  localparam int unsigned RESID_W = 32;
+  localparam int unsigned RESID_HALF_W = RESID_W / 2;
+  localparam int unsigned RESID_PRODUCT_W = RESID_HALF_W + EPOCHS_W + 1;
   localparam int unsigned PAIRS_W = 7;
   // An open window holds at most 9 epochs, so 9 + 31 fits
   localparam int unsigned PILOT_EPOCHS_W = 6;
   localparam int unsigned RANK_LEAVES = 32;
   localparam int unsigned RANK_LEVELS = 5;
+  localparam int unsigned EARLY_LEVELS = 2;
+  localparam int unsigned EARLY_NODES = RANK_LEAVES >> EARLY_LEVELS;
   localparam logic [EPOCHS_W-1:0] ONE_EPOCH = 1;
   localparam logic [EPOCH_W-1:0] FRAME_LAST = EPOCH_W'(EPOCHS_PER_FRAME - 1);
 
@@ -60,8 +72,11 @@ module lnt_chan_seq_pipe
   typedef logic signed [PILOT_SUM_W-1:0] pilot_sum_t;
   typedef logic [RESIDUE_W-1:0] offset_t;
 
+  // The best score less the margin travels with the best, so the margin test
+  // needs no subtraction after the ranking
   typedef struct packed {
     score_t  best;
+    score_t  best_floor;
     offset_t index;
     score_t  second;
   } rank_t;
@@ -79,14 +94,21 @@ module lnt_chan_seq_pipe
     logic step_pending;
   } pilot_t;
 
-  typedef struct packed {
-    logic signed [PRODUCT_W-1:0] high_high;
-    logic signed [PRODUCT_W-1:0] high_low;
-    logic signed [PRODUCT_W-1:0] low_high;
-    logic signed [PRODUCT_W-1:0] low_low;
-  } parts_t;
+  typedef logic signed [AMBIG_SUM_W-1:0] ambig_sum_t;
+  typedef logic signed [RESID_PRODUCT_W-1:0] resid_product_t;
 
-  // Histories, read in stages 1 and 4 and written in stages 1 and 6
+  // Ambiguity window of a record, summed in stage 2 and tested in stage 3
+  typedef struct packed {
+    ambig_sum_t sum;
+    logic [AMBIG_EPOCHS_W-1:0] epochs;
+    logic complete;
+    logic pass;
+  } ambig_t;
+
+  typedef logic signed [PART_W-1:0] part_t;
+  typedef part_t [LIMBS-1:0][LIMBS-1:0] parts_t;
+
+  // Histories, read in stages 1 and 3 and written in stages 1 and 6
   logic [NUM_CHANNELS-1:0][GEN_W-1:0] seen_gen_q;
   logic [NUM_CHANNELS-1:0] prev_ok_q;
   logic [NUM_CHANNELS-1:0][EPOCH_W-1:0] prev_epoch_q;
@@ -97,6 +119,8 @@ module lnt_chan_seq_pipe
   pilot_sum_t [NUM_CHANNELS-1:0] pilot_sum_q;
   logic [NUM_CHANNELS-1:0][PILOT_EPOCHS_W-1:0] pilot_epochs_q;
   logic [NUM_CHANNELS-1:0] step_pending_q;
+  ambig_sum_t [NUM_CHANNELS-1:0] ambig_sum_q;
+  logic [NUM_CHANNELS-1:0][AMBIG_EPOCHS_W-1:0] ambig_epochs_q;
 
   logic s1_valid_q;
   seq_in_t s1_q;
@@ -111,6 +135,10 @@ module lnt_chan_seq_pipe
   intg_sum_t s2_im_q;
   intg_sum_t s2_prev_re_q;
   intg_sum_t s2_prev_im_q;
+  ambig_sum_t s2_ambig_base_q;
+  resid_product_t s2_ambig_low_q;
+  resid_product_t s2_ambig_high_q;
+  logic [AMBIG_EPOCHS_W-1:0] s2_ambig_epochs_q;
 
   logic s3_valid_q;
   seq_rec_t s3_rec_q;
@@ -119,6 +147,7 @@ module lnt_chan_seq_pipe
   offset_t s3_residue_q;
   parts_t s3_re_parts_q;
   parts_t s3_im_parts_q;
+  ambig_t s3_ambig_q;
 
   logic s4_valid_q;
   seq_rec_t s4_rec_q;
@@ -127,14 +156,19 @@ module lnt_chan_seq_pipe
   logic s4_flip_q;
   logic [NH_LENGTH-1:0] s4_expect_q;
   logic [NH_LENGTH-1:0] s4_skip_q;
+  ambig_t s4_ambig_q;
+  score_t [NH_LENGTH-1:0] s4_scores_q;
+  logic [PAIRS_W-1:0] s4_pairs_q;
 
   logic s5_valid_q;
   seq_rec_t s5_rec_q;
   hist_t s5_hist_q;
   pilot_t s5_pilot_q;
   score_t [NH_LENGTH-1:0] s5_scores_q;
+  rank_t [EARLY_NODES-1:0] s5_rank_q;
   logic [PAIRS_W-1:0] s5_pairs_q;
   logic s5_done_q;
+  ambig_t s5_ambig_q;
 
   logic s6_valid_q;
   seq_rec_t s6_rec_q;
@@ -145,6 +179,7 @@ module lnt_chan_seq_pipe
   logic s6_done_q;
   logic s6_pass_q;
   offset_t s6_offset_q;
+  ambig_t s6_ambig_q;
 
   logic phase_wr_valid_q;
   logic [CHAN_W-1:0] phase_wr_channel_q;
@@ -155,7 +190,6 @@ module lnt_chan_seq_pipe
   seq_rec_t s1_rec;
   hist_t s1_hist;
   pilot_t s1_pilot;
-  pilot_sum_t s1_pilot_base;
   logic [PILOT_EPOCHS_W-1:0] s1_pilot_epochs_base;
   logic [EPOCH_W-1:0] s1_prev_next;
   logic [GEN_W-1:0] s1_seen_gen;
@@ -166,6 +200,9 @@ module lnt_chan_seq_pipe
   pilot_sum_t s1_pilot_sum;
   logic [PILOT_EPOCHS_W-1:0] s1_pilot_epochs;
   logic s1_step_pending;
+  ambig_sum_t s1_ambig_sum;
+  logic [AMBIG_EPOCHS_W-1:0] s1_ambig_epochs;
+  logic [FREQ_W-1:0] s1_doppler;
 
   // The remainder is below 20, so it is formed modulo 32 from the low bits of the quotient
   /* verilator lint_off UNUSEDSIGNAL */
@@ -175,20 +212,25 @@ module lnt_chan_seq_pipe
   // Stage 2
   logic [RESIDUE_W-1:0] s2_remainder;
   offset_t s2_residue;
+  ambig_t s2_ambig;
 
   // Stage 3
+  ambig_sum_t s3_ambig_limit;
+  ambig_t s3_ambig;
   logic signed [DOT_W-1:0] s3_dot;
   logic [NH_LENGTH-1:0] s3_transitions;
   logic [NH_LENGTH-1:0] s3_expect;
   logic [NH_LENGTH-1:0] s3_skip;
 
   // Stage 4
-  logic [CHAN_W-1:0] s4_channel;
+  logic [CHAN_W-1:0] s3_channel;
+  score_t [NH_LENGTH-1:0] s3_scores;
+  logic [PAIRS_W-1:0] s3_pairs;
   score_t [NH_LENGTH-1:0] s4_scores;
-  logic [PAIRS_W-1:0] s4_pairs;
+  rank_t [EARLY_LEVELS:0][RANK_LEAVES-1:0] s4_rank;
 
   // Stage 5
-  rank_t [RANK_LEVELS:0][RANK_LEAVES-1:0] s5_rank;
+  rank_t [RANK_LEVELS:EARLY_LEVELS][RANK_LEAVES-1:0] s5_rank;
 
   // Stage 6
   logic [CHAN_W-1:0] s6_channel;
@@ -200,29 +242,40 @@ module lnt_chan_seq_pipe
   logic s6_pilot_close;
   logic s6_negative;
   logic s6_write;
+  logic s6_ambig_run;
 
+  // The top bytes carry the sign, the others are unsigned
   function automatic parts_t split_product(intg_sum_t a, intg_sum_t b);
-    logic signed [PART_W-1:0] a_high;
-    logic signed [PART_W-1:0] a_low;
-    logic signed [PART_W-1:0] b_high;
-    logic signed [PART_W-1:0] b_low;
+    logic signed [LIMB_W:0] a_limb;
+    logic signed [LIMB_W:0] b_limb;
     parts_t parts;
-    a_high = $signed({a[31], a[31:16]});
-    a_low = $signed({1'b0, a[15:0]});
-    b_high = $signed({b[31], b[31:16]});
-    b_low = $signed({1'b0, b[15:0]});
-    parts.high_high = a_high * b_high;
-    parts.high_low = a_high * b_low;
-    parts.low_high = a_low * b_high;
-    parts.low_low = a_low * b_low;
+    for (int unsigned i = 0; i < LIMBS; i++) begin
+      a_limb = $signed({(i == LIMBS - 1) && a[INTG_W-1], a[i*LIMB_W+:LIMB_W]});
+      for (int unsigned j = 0; j < LIMBS; j++) begin
+        b_limb = $signed({(j == LIMBS - 1) && b[INTG_W-1], b[j*LIMB_W+:LIMB_W]});
+        parts[i][j] = a_limb * b_limb;
+      end
+    end
     return parts;
   endfunction
 
   function automatic logic signed [DOT_W-1:0] join_product(parts_t parts);
-    return (DOT_W'(parts.high_high) <<< 32) +
-        (DOT_W'(parts.high_low) <<< 16) +
-        (DOT_W'(parts.low_high) <<< 16) +
-        DOT_W'(parts.low_low);
+    logic signed [DOT_W-1:0] sum;
+    sum = '0;
+    for (int unsigned i = 0; i < LIMBS; i++) begin
+      for (int unsigned j = 0; j < LIMBS; j++) begin
+        sum = sum + (DOT_W'(parts[i][j]) <<< ((i + j) * LIMB_W));
+      end
+    end
+    return sum;
+  endfunction
+
+  // One half of r times N_cur. The halves are summed with the window in
+  // stage 2, because a single product has a carry chain that does not fit
+  // behind the stage 1 register.
+  function automatic resid_product_t resid_times_epochs(logic signed [RESID_HALF_W:0] half,
+                                                        logic [EPOCHS_W-1:0] epochs);
+    return resid_product_t'(half) * resid_product_t'(signed'({1'b0, epochs}));
   endfunction
 
   function automatic score_t score_max(score_t a, score_t b);
@@ -233,12 +286,14 @@ module lnt_chan_seq_pipe
   function automatic rank_t rank_merge(rank_t lower, rank_t upper);
     rank_t merged;
     if (lower.best >= upper.best) begin
-      merged.best   = lower.best;
-      merged.index  = lower.index;
+      merged.best = lower.best;
+      merged.best_floor = lower.best_floor;
+      merged.index = lower.index;
       merged.second = score_max(lower.second, upper.best);
     end else begin
-      merged.best   = upper.best;
-      merged.index  = upper.index;
+      merged.best = upper.best;
+      merged.best_floor = upper.best_floor;
+      merged.index = upper.index;
       merged.second = score_max(upper.second, lower.best);
     end
     return merged;
@@ -273,8 +328,12 @@ module lnt_chan_seq_pipe
           pll_ok: s1_q.pll_metric >= thr.pll_lock,
           code_ok: s1_q.cn0 >= thr.code_lock,
           sc_ok: s1_q.sc_metric >= thr.sc_lock,
-          cn0: s1_q.cn0
+          cn0: s1_q.cn0,
+          doppler: s1_doppler
       };
+
+  // Doppler the search would center on after a loss in this integration
+  assign s1_doppler = (s1_q.mode == MODE_B1I_LEGACY) ? s1_q.doppler + f_sc : s1_q.doppler;
 
   // History select, by compare so that no read passes the end of an array
   always_comb begin
@@ -286,6 +345,8 @@ module lnt_chan_seq_pipe
     s1_pilot_sum = '0;
     s1_pilot_epochs = '0;
     s1_step_pending = 1'b0;
+    s1_ambig_sum = '0;
+    s1_ambig_epochs = '0;
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
       if (s1_channel == CHAN_W'(c)) begin
         s1_seen_gen = seen_gen_q[c];
@@ -296,6 +357,8 @@ module lnt_chan_seq_pipe
         s1_pilot_sum = pilot_sum_q[c];
         s1_pilot_epochs = pilot_epochs_q[c];
         s1_step_pending = step_pending_q[c];
+        s1_ambig_sum = ambig_sum_q[c];
+        s1_ambig_epochs = ambig_epochs_q[c];
       end
     end
   end
@@ -306,9 +369,9 @@ module lnt_chan_seq_pipe
   assign s1_hist.pair_ok = !s1_hist.fresh && s1_prev_ok &&
       (s1_q.epochs == ONE_EPOCH) && (s1_q.epoch == s1_prev_next);
 
-  assign s1_pilot_base = s1_hist.fresh ? pilot_sum_t'(0) : s1_pilot_sum;
   assign s1_pilot_epochs_base = s1_hist.fresh ? '0 : s1_pilot_epochs;
-  assign s1_pilot.sum = s1_pilot_base + PILOT_SUM_W'(s1_q.pilot_re);
+  assign s1_pilot.sum = s1_hist.fresh ? PILOT_SUM_W'(s1_q.pilot_re) :
+      s1_pilot_sum + PILOT_SUM_W'(s1_q.pilot_re);
   assign s1_pilot.epochs = s1_pilot_epochs_base + PILOT_EPOCHS_W'(s1_q.epochs);
   assign s1_pilot.complete = s1_pilot.epochs >= PILOT_EPOCHS_W'(PILOT_EPOCHS);
   assign s1_pilot.step_pending = !s1_hist.fresh && s1_step_pending;
@@ -334,7 +397,9 @@ module lnt_chan_seq_pipe
   end
 
   //--------------------------------------------------------------------------
-  // Stage 2, partial products of Re(P_E conj(P_E-1)) and the tag modulo 20
+  // Stage 2, partial products of Re(P_E conj(P_E-1)) and the tag modulo 20.
+  // The products are kept to 9 x 9 bits because a 17 x 17 product with its
+  // final carry chain does not fit in a cycle behind the operand fan-out.
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -355,13 +420,31 @@ module lnt_chan_seq_pipe
       s2_im_q <= s1_q.prompt_im;
       s2_prev_re_q <= s1_prev_re;
       s2_prev_im_q <= s1_prev_im;
+      s2_ambig_base_q <= s1_hist.fresh ? ambig_sum_t'(0) : s1_ambig_sum;
+      s2_ambig_low_q <= resid_times_epochs(
+          $signed({1'b0, s1_q.delay_resid[RESID_HALF_W-1:0]}), s1_q.epochs
+      );
+      s2_ambig_high_q <= resid_times_epochs(
+          $signed(
+              {s1_q.delay_resid[RESID_W-1], s1_q.delay_resid[RESID_W-1:RESID_HALF_W]}
+          ),
+          s1_q.epochs
+      );
+      s2_ambig_epochs_q <= (s1_hist.fresh ? '0 : s1_ambig_epochs) + AMBIG_EPOCHS_W'(s1_q.epochs);
     end
   end
+
+  // The window sums r N_cur and the epochs
+  assign s2_ambig.sum = s2_ambig_base_q + AMBIG_SUM_W'(s2_ambig_low_q) +
+      (AMBIG_SUM_W'(s2_ambig_high_q) <<< RESID_HALF_W);
+  assign s2_ambig.epochs = s2_ambig_epochs_q;
+  assign s2_ambig.complete = s2_ambig_epochs_q >= AMBIG_EPOCHS_W'(ambig_epochs);
+  assign s2_ambig.pass = 1'b0;
 
   assign s2_remainder = s2_epoch_low_q - s2_quotient_q * RESIDUE_W'(NH_LENGTH);
 
   // The record's tag counts the epoch after its last one, so its epoch E is the tag minus one
-  assign s2_residue   = (s2_remainder == '0) ? offset_t'(NH_LENGTH - 1) : s2_remainder - 1'b1;
+  assign s2_residue = (s2_remainder == '0) ? offset_t'(NH_LENGTH - 1) : s2_remainder - 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -379,11 +462,20 @@ module lnt_chan_seq_pipe
       s3_residue_q <= s2_residue;
       s3_re_parts_q <= split_product(s2_re_q, s2_prev_re_q);
       s3_im_parts_q <= split_product(s2_im_q, s2_prev_im_q);
+      s3_ambig_q <= s2_ambig;
     end
   end
 
   //--------------------------------------------------------------------------
-  // Stage 3, transition bit and expected transitions
+  // Stage 3, transition bit, expected transitions and the window test
+
+  // The window passes when |sum| is at most a quarter T_s per epoch
+  assign s3_ambig_limit = ambig_sum_t'(s3_ambig_q.epochs) <<< AMBIG_QUARTER_SHIFT;
+
+  always_comb begin
+    s3_ambig = s3_ambig_q;
+    s3_ambig.pass = (s3_ambig_q.sum <= s3_ambig_limit) && (s3_ambig_q.sum >= -s3_ambig_limit);
+  end
 
   assign s3_dot = join_product(s3_re_parts_q) + join_product(s3_im_parts_q);
 
@@ -425,21 +517,47 @@ module lnt_chan_seq_pipe
       s4_flip_q <= s3_dot[DOT_W-1];
       s4_expect_q <= s3_expect;
       s4_skip_q <= s3_skip;
+      s4_ambig_q <= s3_ambig;
+      s4_scores_q <= s3_scores;
+      s4_pairs_q <= s3_pairs;
+    end
+  end
+
+  // Score history, read here to leave stage 4 for the first ranking levels
+  assign s3_channel = s3_rec_q.channel;
+
+  always_comb begin
+    s3_scores = '0;
+    s3_pairs  = '0;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      if (s3_channel == CHAN_W'(c)) begin
+        s3_scores = scores_q[c];
+        s3_pairs  = pairs_q[c];
+      end
     end
   end
 
   //--------------------------------------------------------------------------
-  // Stage 4, offset scores
-
-  assign s4_channel = s4_rec_q.channel;
+  // Stage 4, offset scores and the first ranking levels
 
   always_comb begin
-    s4_scores = '0;
-    s4_pairs  = '0;
-    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-      if (s4_channel == CHAN_W'(c)) begin
-        s4_scores = scores_q[c];
-        s4_pairs  = pairs_q[c];
+    for (int unsigned o = 0; o < NH_LENGTH; o++) begin
+      s4_scores[o] = s4_scores_q[o] + score_t'(!s4_skip_q[o] && (s4_flip_q == s4_expect_q[o]));
+    end
+  end
+
+  always_comb begin
+    s4_rank = '0;
+    for (int unsigned leaf = 0; leaf < RANK_LEAVES; leaf++) begin
+      s4_rank[0][leaf].index = offset_t'(leaf);
+      if (leaf < NH_LENGTH) begin
+        s4_rank[0][leaf].best = s4_scores[leaf];
+        s4_rank[0][leaf].best_floor = s4_scores[leaf] - score_t'(SYNC_MARGIN);
+      end
+    end
+    for (int unsigned level = 1; level <= EARLY_LEVELS; level++) begin
+      for (int unsigned node = 0; node < (RANK_LEAVES >> level); node++) begin
+        s4_rank[level][node] = rank_merge(s4_rank[level-1][2*node], s4_rank[level-1][2*node+1]);
       end
     end
   end
@@ -454,14 +572,14 @@ module lnt_chan_seq_pipe
 
   always_ff @(posedge clk) begin
     if (s4_valid_q) begin
-      s5_rec_q   <= s4_rec_q;
-      s5_hist_q  <= s4_hist_q;
+      s5_rec_q <= s4_rec_q;
+      s5_hist_q <= s4_hist_q;
       s5_pilot_q <= s4_pilot_q;
-      for (int unsigned o = 0; o < NH_LENGTH; o++) begin
-        s5_scores_q[o] <= s4_scores[o] + score_t'(!s4_skip_q[o] && (s4_flip_q == s4_expect_q[o]));
-      end
-      s5_pairs_q <= s4_pairs + 1'b1;
-      s5_done_q  <= s4_pairs == PAIRS_W'(SYNC_PAIRS - 1);
+      s5_scores_q <= s4_scores;
+      s5_rank_q <= s4_rank[EARLY_LEVELS][EARLY_NODES-1:0];
+      s5_pairs_q <= s4_pairs_q + 1'b1;
+      s5_done_q <= s4_pairs_q == PAIRS_W'(SYNC_PAIRS - 1);
+      s5_ambig_q <= s4_ambig_q;
     end
   end
 
@@ -470,13 +588,8 @@ module lnt_chan_seq_pipe
 
   always_comb begin
     s5_rank = '0;
-    for (int unsigned leaf = 0; leaf < RANK_LEAVES; leaf++) begin
-      s5_rank[0][leaf].index = offset_t'(leaf);
-      if (leaf < NH_LENGTH) begin
-        s5_rank[0][leaf].best = s5_scores_q[leaf];
-      end
-    end
-    for (int unsigned level = 1; level <= RANK_LEVELS; level++) begin
+    s5_rank[EARLY_LEVELS][EARLY_NODES-1:0] = s5_rank_q;
+    for (int unsigned level = EARLY_LEVELS + 1; level <= RANK_LEVELS; level++) begin
       for (int unsigned node = 0; node < (RANK_LEAVES >> level); node++) begin
         s5_rank[level][node] = rank_merge(s5_rank[level-1][2*node], s5_rank[level-1][2*node+1]);
       end
@@ -500,8 +613,9 @@ module lnt_chan_seq_pipe
       s6_pairs_q <= s5_pairs_q;
       s6_done_q <= s5_done_q;
       s6_pass_q <= (s5_rank[RANK_LEVELS][0].best >= score_t'(SYNC_MIN_SCORE)) &&
-          (s5_rank[RANK_LEVELS][0].best - s5_rank[RANK_LEVELS][0].second >= score_t'(SYNC_MARGIN));
+          (s5_rank[RANK_LEVELS][0].second <= s5_rank[RANK_LEVELS][0].best_floor);
       s6_offset_q <= s5_rank[RANK_LEVELS][0].index;
+      s6_ambig_q <= s5_ambig_q;
     end
   end
 
@@ -575,6 +689,26 @@ module lnt_chan_seq_pipe
         pilot_epochs_q[s6_channel] <= '0;
       end
       step_pending_q[s6_channel] <= upd_step_b1c;
+    end
+  end
+
+  // Ambiguity window, open while records act in AMBIGUITY. Any other record
+  // starts a new window, so one that passes or fails closes it.
+  assign s6_ambig_run   = s6_write && upd_ambiguity;
+  assign upd_ambig_pass = s6_ambig_run && s6_ambig_q.complete && s6_ambig_q.pass;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ambig_sum_q <= '0;
+      ambig_epochs_q <= '0;
+    end else if (s6_write) begin
+      if (s6_ambig_run && !s6_ambig_q.complete) begin
+        ambig_sum_q[s6_channel] <= s6_ambig_q.sum;
+        ambig_epochs_q[s6_channel] <= s6_ambig_q.epochs;
+      end else begin
+        ambig_sum_q[s6_channel] <= '0;
+        ambig_epochs_q[s6_channel] <= '0;
+      end
     end
   end
 

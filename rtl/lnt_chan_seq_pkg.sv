@@ -12,6 +12,12 @@ package lnt_chan_seq_pkg;
   localparam int unsigned DEADLINE_W = DWELL_W + 1;
   localparam int unsigned RETRY_W = 4;
 
+  // Ambiguity window: up to 65,554 epochs of a residual below 2^31 in magnitude
+  localparam int unsigned AMBIG_SUM_W = 49;
+  localparam int unsigned AMBIG_EPOCHS_W = DEADLINE_W;
+  // A quarter of T_s in the 2^32-per-T_s units of the residual
+  localparam int unsigned AMBIG_QUARTER_SHIFT = 30;
+
   // Bit sync
   localparam int unsigned NH_LENGTH = MAX_EPOCHS;
   localparam int unsigned SCORE_W = 7;
@@ -51,13 +57,20 @@ package lnt_chan_seq_pkg;
     logic signed [THR_W-1:0] sc_lock;
   } seq_thr_t;
 
-  // Dwell and loss counts of the built states
+  // Dwells, loss count and retry limits
   typedef struct packed {
     logic [DWELL_W-1:0] dwell_pullin;
+    logic [DWELL_W-1:0] dwell_fll;
     logic [DWELL_W-1:0] dwell_pll;
+    logic [DWELL_W-1:0] dwell_sc;
+    logic [DWELL_W-1:0] ambig_epochs;
+    logic [DWELL_W-1:0] fallback_dwell;
     logic [DWELL_W-1:0] loss_count;
-    // SEQ_DWELL_PLL + SEQ_LOSS_COUNT
+    // SEQ_DWELL_PLL + SEQ_LOSS_COUNT and SEQ_DWELL_SC + SEQ_LOSS_COUNT
     logic [DEADLINE_W-1:0] pll_deadline;
+    logic [DEADLINE_W-1:0] sc_deadline;
+    logic [RETRY_W-1:0] retry_sc;
+    logic [RETRY_W-1:0] retry_acq;
   } seq_dwell_t;
 
   // Per-channel fields of SEQ_CH_STATE held by the control
@@ -71,6 +84,8 @@ package lnt_chan_seq_pkg;
     logic pilot_confirmed;
     logic req_pending;
     logic manual;
+    logic [RETRY_W-1:0] sc_retries;
+    logic [RETRY_W-1:0] acq_tries;
   } seq_status_t;
 
   // Fields of a record that the loop takes unchanged
@@ -83,6 +98,7 @@ package lnt_chan_seq_pkg;
     logic first;
     angle_t e_pll;
     angle_t e_fll;
+    angle_t e_fll_long;
     ratio_t dll;
     angle_t e_sc_coherent;
     angle_t e_sc_noncoherent;
@@ -92,6 +108,7 @@ package lnt_chan_seq_pkg;
   // Fields decided by the sequencer for one record
   typedef struct packed {
     chan_state_e state;
+    logic freq_pull;
     logic commit;
     logic sc_closed;
     logic sc_coherent;
@@ -114,6 +131,9 @@ package lnt_chan_seq_pkg;
     intg_sum_t prompt_re;
     intg_sum_t prompt_im;
     intg_sum_t pilot_re;
+    logic signed [31:0] delay_resid;
+    // carrier word of the search, W_C or W_I + F_SC of the next integration
+    logic [FREQ_W-1:0] doppler;
   } seq_in_t;
 
   // A record as the update stage sees it
@@ -128,6 +148,7 @@ package lnt_chan_seq_pkg;
     logic code_ok;
     logic sc_ok;
     logic [CN0_W-1:0] cn0;
+    logic [FREQ_W-1:0] doppler;
   } seq_rec_t;
 
   function automatic logic state_tracking(chan_state_e state);

@@ -9,6 +9,10 @@ module lnt_chan_seq_regs
     lnt_reg_if.slave reg_bus,
 
     input mode_e [NUM_CHANNELS-1:0] cfg_mode,
+    // ACQUIRE checks: the search step and the entry the search reads
+    input logic step_ok,
+    input logic [NUM_CHANNELS-1:0] b1i_ok,
+    input logic [NUM_CHANNELS-1:0] pilot_ok,
     output seq_thr_t thr,
     output seq_dwell_t dwell,
 
@@ -36,6 +40,7 @@ module lnt_chan_seq_regs
   localparam logic [OFFSET_W-1:0] FALLBACK_DWELL_OFFSET = 12'h01C;
   localparam logic [OFFSET_W-1:0] RETRY_LIMIT_OFFSET = 12'h020;
   localparam logic [OFFSET_W-1:0] LOSS_COUNT_OFFSET = 12'h024;
+  localparam logic [OFFSET_W-1:0] DWELL_FLL_OFFSET = 12'h028;
   localparam logic [OFFSET_W-1:0] EVENT_SUMMARY_OFFSET = 12'h040;
 
   // Channel blocks of 16 bytes from 0x100
@@ -56,6 +61,7 @@ module lnt_chan_seq_regs
   localparam logic [RETRY_W-1:0] RETRY_SC_RESET = 4'd3;
   localparam logic [RETRY_W-1:0] RETRY_ACQ_RESET = 4'd3;
   localparam logic [DWELL_W-1:0] LOSS_COUNT_RESET = 16'd20;
+  localparam logic [DWELL_W-1:0] DWELL_FLL_RESET = 16'd0;
 
   localparam int unsigned RETRY_SC_LSB = 0;
   localparam int unsigned RETRY_ACQ_LSB = 8;
@@ -67,7 +73,7 @@ module lnt_chan_seq_regs
     logic [RETRY_W-1:0] sc;
   } retry_reg_t;
 
-  // SEQ_CH_STATE. No subcarrier retry or search is made yet, so both counts read zero.
+  // SEQ_CH_STATE
   typedef struct packed {
     logic [REG_DATA_W-20-1:0] reserved;
     logic [RETRY_W-1:0] acq_tries;
@@ -94,7 +100,9 @@ module lnt_chan_seq_regs
   logic [RETRY_W-1:0] retry_sc_q;
   logic [RETRY_W-1:0] retry_acq_q;
   logic [DWELL_W-1:0] loss_count_q;
+  logic [DWELL_W-1:0] dwell_fll_q;
   logic [DEADLINE_W-1:0] pll_deadline_q;
+  logic [DEADLINE_W-1:0] sc_deadline_q;
   seq_events_t [NUM_CHANNELS-1:0] events_q;
   seq_events_t [NUM_CHANNELS-1:0] enables_q;
   logic chan_event_q;
@@ -114,6 +122,9 @@ module lnt_chan_seq_regs
   logic [REGISTER_W-1:0] block_register;
   logic hit_block;
   mode_e channel_mode;
+  logic channel_b1i_ok;
+  logic channel_pilot_ok;
+  logic entry_ok;
   seq_status_t channel_status;
   seq_events_t channel_events;
   seq_events_t channel_enables;
@@ -128,6 +139,7 @@ module lnt_chan_seq_regs
   logic hit_fallback_dwell;
   logic hit_retry_limit;
   logic hit_loss_count;
+  logic hit_dwell_fll;
   logic hit_summary;
   logic hit_cmd;
   logic hit_state;
@@ -174,6 +186,7 @@ module lnt_chan_seq_regs
   assign hit_fallback_dwell = offset == FALLBACK_DWELL_OFFSET;
   assign hit_retry_limit = offset == RETRY_LIMIT_OFFSET;
   assign hit_loss_count = offset == LOSS_COUNT_OFFSET;
+  assign hit_dwell_fll = offset == DWELL_FLL_OFFSET;
   assign hit_summary = offset == EVENT_SUMMARY_OFFSET;
   assign hit_cmd = hit_block && (block_register == CH_CMD_REG);
   assign hit_state = hit_block && (block_register == CH_STATE_REG);
@@ -184,18 +197,22 @@ module lnt_chan_seq_regs
       hit_fallback_dwell || hit_loss_count;
 
   assign mapped = hit_pll_lock_thr || hit_code_lock_thr || hit_sc_lock_thr || hit_dwell ||
-      hit_retry_limit || hit_summary || hit_block;
+      hit_dwell_fll || hit_retry_limit || hit_summary || hit_block;
   assign read_only = hit_summary || hit_state;
 
   // Channel select, by compare so that no read passes the end of an array
   always_comb begin
     channel_mode = MODE_OFF;
+    channel_b1i_ok = 1'b0;
+    channel_pilot_ok = 1'b0;
     channel_status = '0;
     channel_events = '0;
     channel_enables = '0;
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
       if (channel == CHAN_W'(c)) begin
         channel_mode = cfg_mode[c];
+        channel_b1i_ok = b1i_ok[c];
+        channel_pilot_ok = pilot_ok[c];
         channel_status = status[c];
         channel_events = events_q[c];
         channel_enables = enables_q[c];
@@ -212,6 +229,9 @@ module lnt_chan_seq_regs
   assign cmd_known = (write_cmd == CMD_ACQUIRE) || (write_cmd == CMD_STOP) ||
       (write_cmd == CMD_MANUAL) || (write_cmd == CMD_AUTO);
 
+  // The search reads the B1I entry in mode 1 and the pilot entry in modes 2 to 5
+  assign entry_ok = (channel_mode == MODE_B1I_LEGACY) ? channel_b1i_ok : channel_pilot_ok;
+
   always_comb begin
     refused = 1'b0;
     if (hit_dwell) begin
@@ -221,7 +241,8 @@ module lnt_chan_seq_regs
       refused = write_retry_acq == '0;
     end
     if (hit_cmd) begin
-      refused = !cmd_known || ((write_cmd == CMD_ACQUIRE) && (channel_mode == MODE_OFF));
+      refused = !cmd_known || ((write_cmd == CMD_ACQUIRE) &&
+          ((channel_mode == MODE_OFF) || !step_ok || !entry_ok));
     end
   end
 
@@ -243,6 +264,7 @@ module lnt_chan_seq_regs
       retry_sc_q <= RETRY_SC_RESET;
       retry_acq_q <= RETRY_ACQ_RESET;
       loss_count_q <= LOSS_COUNT_RESET;
+      dwell_fll_q <= DWELL_FLL_RESET;
     end else if (write_ok) begin
       if (hit_pll_lock_thr) begin
         pll_lock_thr_q <= reg_bus.req_wdata[THR_W-1:0];
@@ -275,15 +297,20 @@ module lnt_chan_seq_regs
       if (hit_loss_count) begin
         loss_count_q <= write_dwell;
       end
+      if (hit_dwell_fll) begin
+        dwell_fll_q <= write_dwell;
+      end
     end
   end
 
-  // The PLL deadline is summed here, out of the update stage's path
+  // The deadlines are summed here, out of the update stage's path
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pll_deadline_q <= DEADLINE_W'(DWELL_PLL_RESET) + DEADLINE_W'(LOSS_COUNT_RESET);
+      sc_deadline_q  <= DEADLINE_W'(DWELL_SC_RESET) + DEADLINE_W'(LOSS_COUNT_RESET);
     end else begin
       pll_deadline_q <= DEADLINE_W'(dwell_pll_q) + DEADLINE_W'(loss_count_q);
+      sc_deadline_q  <= DEADLINE_W'(dwell_sc_q) + DEADLINE_W'(loss_count_q);
     end
   end
 
@@ -295,9 +322,16 @@ module lnt_chan_seq_regs
 
   assign dwell = seq_dwell_t'{
           dwell_pullin: dwell_pullin_q,
+          dwell_fll: dwell_fll_q,
           dwell_pll: dwell_pll_q,
+          dwell_sc: dwell_sc_q,
+          ambig_epochs: ambig_epochs_q,
+          fallback_dwell: fallback_dwell_q,
           loss_count: loss_count_q,
-          pll_deadline: pll_deadline_q
+          pll_deadline: pll_deadline_q,
+          sc_deadline: sc_deadline_q,
+          retry_sc: retry_sc_q,
+          retry_acq: retry_acq_q
       };
 
   // Commands
@@ -393,6 +427,9 @@ module lnt_chan_seq_regs
     if (hit_loss_count) begin
       read_data = REG_DATA_W'(loss_count_q);
     end
+    if (hit_dwell_fll) begin
+      read_data = REG_DATA_W'(dwell_fll_q);
+    end
     if (hit_summary) begin
       read_data = REG_DATA_W'(summary);
     end
@@ -407,6 +444,8 @@ module lnt_chan_seq_regs
           pilot_confirmed: channel_status.pilot_confirmed,
           req_pending: channel_status.req_pending,
           manual: channel_status.manual,
+          sc_retries: channel_status.sc_retries,
+          acq_tries: channel_status.acq_tries,
           default: '0
       };
     end

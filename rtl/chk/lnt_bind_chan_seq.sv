@@ -25,5 +25,14 @@ bind lnt_chan_seq lnt_chan_seq_chk u_chan_seq_chk (
     .phase_wr_channel    (phase_wr.channel),
     .phase_wr_nh         (phase_wr.nh),
     .phase_wr_phase_valid(phase_wr.phase_valid),
-    .phase_wr_offset     (phase_wr.offset)
+    .phase_wr_offset     (phase_wr.offset),
+    .search_pending      (search.pending),
+    .search_cancel       (search.cancel),
+    .search_take         (search.take),
+    .res_valid           (search.res_valid),
+    .res                 (search.res),
+    .handing             (handing),
+    .handoff_valid       (handoff.valid),
+    .handoff_ready       (handoff.ready),
+    .handoff_start       (handoff.start)
 );

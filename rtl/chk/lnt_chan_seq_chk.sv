@@ -1,5 +1,6 @@
 // Assertions on lnt_chan_seq for handshakes, one loop request per record in
-// order, the commit rules, and the levels against the state of each channel
+// order, the commit rules, requests and handoffs, and the levels against the
+// state of each channel
 module lnt_chan_seq_chk
   import lnt_pkg::*;
   import lnt_chan_seq_pkg::*;
@@ -35,7 +36,18 @@ module lnt_chan_seq_chk
     input logic [      CHAN_W-1:0] phase_wr_channel,
     input logic                    phase_wr_nh,
     input logic                    phase_wr_phase_valid,
-    input logic [SEC_OFFSET_W-1:0] phase_wr_offset
+    input logic [SEC_OFFSET_W-1:0] phase_wr_offset,
+
+    // Acquisition requests and handoffs
+    input logic     [NUM_CHANNELS-1:0] search_pending,
+    input logic     [NUM_CHANNELS-1:0] search_cancel,
+    input logic     [NUM_CHANNELS-1:0] search_take,
+    input logic                        res_valid,
+    input acq_res_t                    res,
+    input logic     [NUM_CHANNELS-1:0] handing,
+    input logic                        handoff_valid,
+    input logic                        handoff_ready,
+    input handoff_t                    handoff_start
 );
 
   // What the loop must receive of each record
@@ -171,12 +183,39 @@ module lnt_chan_seq_chk
   a_step_committed :
   assert property (req_valid && req.step_b1c |-> req.commit && mode_has_b1c(req.mode));
 
-  // NH phase writes
+  a_freq_pull_state :
+  assert property (req_valid && req.freq_pull |-> req.state == STATE_PULL_IN);
+
+  // Requests: one take per pending request, never together with its cancel
+  a_take_pending :
+  assert property ((search_take & ~search_pending) == '0);
+
+  a_cancel_not_pending :
+  assert property ((search_cancel & search_pending) == '0);
+
+  a_res_known :
+  assert property (res_valid |-> !$isunknown(res) && (res.channel < CHAN_W'(NUM_CHANNELS)));
+
+  // Handoff offers
+  a_handoff_known :
+  assert property (handoff_valid |-> !$isunknown(handoff_start));
+
+  a_handoff_held :
+  assert property (handoff_valid && !handoff_ready |=> handoff_valid && $stable(handoff_start));
+
+  c_handoff :
+  cover property (handoff_valid && handoff_ready);
+
+  // Phase writes: a found NH phase, or a clear of a channel waiting for its handoff
   a_phase_wr_form :
-  assert property (phase_wr_valid |-> phase_wr_nh && phase_wr_phase_valid &&
+  assert property (phase_wr_valid && phase_wr_phase_valid |-> phase_wr_nh &&
       (phase_wr_offset < SEC_OFFSET_W'(NH_LENGTH)) && mode_has_b1i_data(
       mode[phase_wr_channel]
   ));
+
+  a_phase_clear_form :
+  assert property (phase_wr_valid && !phase_wr_phase_valid |-> (phase_wr_offset == '0) &&
+      handing[phase_wr_channel]);
 
   a_chan_event :
   assert property (chan_event |-> $past(any_enabled_event));
@@ -193,13 +232,24 @@ module lnt_chan_seq_chk
     assert property (single_epoch[c] ==
         ((status[c].state == STATE_HANDOFF) || (status[c].state == STATE_PULL_IN)));
 
-    // SC_ENABLE, AMBIGUITY, COHERENT and FALLBACK are not built
-    a_built_states :
+    a_state_known :
     assert property (status[c].state inside {STATE_IDLE, STATE_HANDOFF, STATE_PULL_IN,
-                                             STATE_PLL_LOCK, STATE_REACQ});
+                                             STATE_PLL_LOCK, STATE_SC_ENABLE, STATE_AMBIGUITY,
+                                             STATE_COHERENT, STATE_FALLBACK, STATE_REACQ});
+
+    // Only joint mode has a subcarrier branch
+    a_sc_states_joint :
+    assert property (status[c].state inside {STATE_SC_ENABLE, STATE_AMBIGUITY, STATE_COHERENT,
+                                             STATE_FALLBACK} |-> mode[c] == MODE_JOINT);
 
     a_pending_in_reacq :
-    assert property (status[c].req_pending == (status[c].state == STATE_REACQ));
+    assert property (status[c].req_pending |-> status[c].state == STATE_REACQ);
+
+    a_handing_in_reacq :
+    assert property (handing[c] |-> status[c].state == STATE_REACQ && !status[c].req_pending);
+
+    a_manual_no_request :
+    assert property (status[c].manual |-> !search_pending[c]);
 
     a_confirmed_b1c :
     assert property (pilot_confirmed[c] |-> mode_has_b1c(mode[c]));
@@ -215,6 +265,12 @@ module lnt_chan_seq_chk
 
     c_reacq :
     cover property ($past(status[c].state) == STATE_PLL_LOCK && status[c].state == STATE_REACQ);
+
+    c_coherent :
+    cover property (status[c].state == STATE_COHERENT);
+
+    c_fallback :
+    cover property (status[c].state == STATE_FALLBACK);
   end
 
 endmodule
