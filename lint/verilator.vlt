@@ -5,11 +5,9 @@
 // built yet are the only readers of many of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/lnt_pkg.sv"
 
-// The blank and gap flags of a sample are read only by the testbench, which
-// watches the stream. CTRL.ACQ_EN has no reader until the acquisition engine is
-// built.
+// The blank flag of a sample is read only by the testbench, which watches the
+// stream.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnt_smp_if.sv" -match "*'sample'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lnt_cfg_if.sv" -match "*'ctrl'*"
 
 // lnt_chan_seq is the only reader of discriminator records. It has no use for
 // the underrun and lost flags, the PLL prompt and type or Im(P_C).

@@ -20,12 +20,15 @@ rtl/lnt_meas_rec_if.sv
 rtl/lnt_chanctl_if.sv
 rtl/lnt_chstat_if.sv
 rtl/lnt_phase_wr_if.sv
+rtl/lnt_search_if.sv
+rtl/lnt_handoff_if.sv
 rtl/lnt_nco_pkg.sv
 rtl/lnt_disc_pkg.sv
 rtl/lnt_loop_pkg.sv
 rtl/lnt_chan_seq_pkg.sv
 rtl/lnt_meas_pkg.sv
 rtl/lnt_dma_pkg.sv
+rtl/lnt_acq_pkg.sv
 rtl/lnt_sync.sv
 rtl/lnt_ram_1p.sv
 rtl/lnt_ram_1r1w.sv
@@ -40,6 +43,7 @@ rtl/lnt_nco_shadow.sv
 rtl/lnt_nco_start.sv
 rtl/lnt_nco_regs.sv
 rtl/lnt_nco_latch.sv
+rtl/lnt_nco_go.sv
 rtl/lnt_nco.sv
 rtl/lnt_code_regs.sv
 rtl/lnt_code_start.sv
@@ -65,10 +69,13 @@ rtl/lnt_disc_cordic.sv
 rtl/lnt_disc_power.sv
 rtl/lnt_disc_log.sv
 rtl/lnt_disc_lock.sv
+rtl/lnt_disc_fll.sv
 rtl/lnt_disc.sv
 rtl/lnt_chan_seq_regs.sv
 rtl/lnt_chan_seq_pipe.sv
 rtl/lnt_chan_seq_ctrl.sv
+rtl/lnt_chan_seq_handoff.sv
+rtl/lnt_chan_seq_launch.sv
 rtl/lnt_chan_seq.sv
 rtl/lnt_loop_regs.sv
 rtl/lnt_loop_rom.sv
@@ -88,6 +95,19 @@ rtl/lnt_dma_plan.sv
 rtl/lnt_dma_ring.sv
 rtl/lnt_dma_axi.sv
 rtl/lnt_dma.sv
+rtl/lnt_acq_align.sv
+rtl/lnt_acq_corr.sv
+rtl/lnt_acq_ctrl.sv
+rtl/lnt_acq_feed.sv
+rtl/lnt_acq_front.sv
+rtl/lnt_acq_noncoh.sv
+rtl/lnt_acq_peak.sv
+rtl/lnt_acq_queue.sv
+rtl/lnt_acq_regs.sv
+rtl/lnt_acq_replay.sv
+rtl/lnt_acq_replica.sv
+rtl/lnt_acq_results.sv
+rtl/lnt_acq.sv
 rtl/lnt_reg_counter.sv
 rtl/lnt_reg_chcfg.sv
 rtl/lnt_axil_slave.sv

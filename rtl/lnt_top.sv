@@ -151,6 +151,8 @@ module lnt_top
   lnt_chanctl_if chanctl ();
   lnt_intg_if dump_records ();
   lnt_phase_wr_if phase_wr ();
+  lnt_search_if search ();
+  lnt_handoff_if handoff ();
 
   lnt_nco u_nco (
       .clk_core(clk_core),
@@ -164,6 +166,7 @@ module lnt_top
       .seqctl(seqctl),
       .start(start),
       .chanctl(chanctl),
+      .handoff(handoff),
       .latch(epoch_latch),
       .events(events)
   );
@@ -231,6 +234,10 @@ module lnt_top
       .chstat(chstat),
       .phase_wr(phase_wr),
       .phase(phase),
+      .search(search),
+      .handoff(handoff),
+      .loop_params(loop_shadow),
+      .start(start),
       .cfg(cfg),
       .reg_bus(seq_bus),
       .events(events)
@@ -288,17 +295,17 @@ module lnt_top
       .m_axi_bresp(m_axi_bresp)
   );
 
-  // Acquisition not built yet
-  assign acq_chips.req_valid = 1'b0;
-  assign acq_chips.req_entry = '0;
-  assign acq_chips.req_chip = '0;
-
-  assign acq_bus.req_ready = 1'b1;
-  assign acq_bus.rsp_valid = acq_bus.req_valid;
-  assign acq_bus.rsp_error = 1'b1;
-  assign acq_bus.rsp_rdata = '0;
-
-  assign events.acq_refused = '0;
-  assign events.acq_done = 1'b0;
+  // Acquisition
+  lnt_acq u_acq (
+      .clk_core(clk_core),
+      .rst_core_n(rst_core_n),
+      .smp(smp_stream),
+      .cfg(cfg),
+      .reg_bus(acq_bus),
+      .chips(acq_chips),
+      .search(search),
+      .loop_params(loop_shadow),
+      .events(events)
+  );
 
 endmodule

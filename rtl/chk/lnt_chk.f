@@ -14,6 +14,8 @@ rtl/chk/lnt_chan_seq_chk.sv
 rtl/chk/lnt_loop_chk.sv
 rtl/chk/lnt_meas_chk.sv
 rtl/chk/lnt_dma_chk.sv
+rtl/chk/lnt_chan_seq_handoff_chk.sv
+rtl/chk/lnt_acq_chk.sv
 rtl/chk/lnt_bind.sv
 rtl/chk/lnt_bind_smp.sv
 rtl/chk/lnt_bind_nco.sv
@@ -25,3 +27,5 @@ rtl/chk/lnt_bind_chan_seq.sv
 rtl/chk/lnt_bind_loop.sv
 rtl/chk/lnt_bind_meas.sv
 rtl/chk/lnt_bind_dma.sv
+rtl/chk/lnt_bind_chan_seq_handoff.sv
+rtl/chk/lnt_bind_acq.sv
