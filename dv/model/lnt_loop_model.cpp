@@ -137,6 +137,10 @@ int64_t Coef::apply(int32_t x) const { return (int64_t(mantissa) * int64_t(x)) >
 
 double Coef::value() const { return std::ldexp(double(mantissa), -int(shift)); }
 
+uint32_t LoopProfile::pullin_reg() const {
+  return (pullin_log2 & 7u) | (uint32_t(fll_long) << 8) | ((rounds & 3u) << 12);
+}
+
 Coef design_coef(double value) {
   Coef c;
   if (value == 0.0) return c;
@@ -180,6 +184,8 @@ LoopProfile design_profile(const LoopBandwidths &bw, double dll_gain) {
     p.sc_k2 = design_coef(w * w * kT0 * kHzToWord);
   }
   p.pullin_log2 = bw.pullin_log2 & 7u;
+  p.fll_long = bw.fll_long;
+  p.rounds = bw.rounds & 3u;
   return p;
 }
 
@@ -217,11 +223,26 @@ void pilot_prompt(int64_t pilot_re, int64_t pilot_im, int64_t boc6_re, int64_t b
   im = pilot_im + ((3 * boc6_re) >> 3);
 }
 
+void fll_triple(const CorrelatorSums &re, const CorrelatorSums &im, bool pilot, std::array<int64_t, 3> &out_re,
+                std::array<int64_t, 3> &out_im) {
+  if (pilot) {
+    out_re = {re[kPilotE], 0, re[kPilotL]};
+    out_im = {im[kPilotE], 0, im[kPilotL]};
+    pilot_prompt(re[kPilotP], im[kPilotP], re[kBoc6P], im[kBoc6P], out_re[1], out_im[1]);
+  } else {
+    out_re = {re[kB1iE], re[kB1iP], re[kB1iL]};
+    out_im = {im[kB1iE], im[kB1iP], im[kB1iL]};
+  }
+}
+
 // Discriminator reference
 
 DiscReference::DiscReference() { reset(); }
 
-void DiscReference::reset() { smooth_.fill(Smooth{}); }
+void DiscReference::reset() {
+  smooth_.fill(Smooth{});
+  previous_.fill(Previous{});
+}
 
 DiscExpect DiscReference::compute(const IntgRecord &intg, bool single_epoch, bool pilot_confirmed,
                                   const DiscSettings &settings) {
@@ -246,6 +267,34 @@ DiscExpect DiscReference::compute(const IntgRecord &intg, bool single_epoch, boo
   x.e_pll = x.four_quadrant ? angle_four_quadrant(double(p_re), double(p_im))
                             : angle_two_quadrant(double(p_re), double(p_im));
   x.e_fll = angle_four_quadrant(double(intg.fll_dot), double(intg.fll_cross));
+
+  // One-epoch FLL over E, P and L of the FLL code. The sums carry the
+  // secondary wipe-off, which flips all three of an integration alike, so the
+  // two-quadrant angle is the one of the unwiped sums.
+  Previous &prev = previous_[intg.channel % kChannels];
+  std::array<int64_t, 3> x_re{};
+  std::array<int64_t, 3> x_im{};
+  fll_triple(intg.re, intg.im, x.pref_pilot, x_re, x_im);
+  const bool consecutive = prev.valid && !intg.first && prev.gen == intg.gen && prev.pilot == x.pref_pilot &&
+                           prev.epochs == 1 && intg.epochs == 1 &&
+                           intg.epoch == (prev.epoch + 1) % kEpochsPerFrame;
+  x.e_fll_long = 0.0;
+  if (consecutive) {
+    __int128 s_re = 0;
+    __int128 s_im = 0;
+    for (unsigned k = 0; k < 3; ++k) {
+      s_re += __int128(x_re[k]) * prev.re[k] + __int128(x_im[k]) * prev.im[k];
+      s_im += __int128(x_im[k]) * prev.re[k] - __int128(x_re[k]) * prev.im[k];
+    }
+    x.e_fll_long = angle_two_quadrant(double(s_re), double(s_im)) / 2.0;
+  }
+  prev.valid = true;
+  prev.pilot = x.pref_pilot;
+  prev.gen = intg.gen;
+  prev.epoch = intg.epoch;
+  prev.epochs = intg.epochs;
+  prev.re = x_re;
+  prev.im = x_im;
 
   const bool b1i_dll = mode_has_b1i_data(mode);
   const unsigned early = b1i_dll ? kB1iE : kPilotE;
@@ -346,7 +395,8 @@ bool force_equal(const ForceWords &a, const ForceWords &b) {
   return a.b1c_freq == b.b1c_freq && a.b1i_freq == b.b1i_freq && a.code_freq == b.code_freq &&
          a.slew_rate == b.slew_rate && a.slew_count == b.slew_count && a.step_b1c == b.step_b1c &&
          a.step_b1i == b.step_b1i && a.next_b1c_freq == b.next_b1c_freq &&
-         a.next_b1i_freq == b.next_b1i_freq && a.next_epochs == b.next_epochs;
+         a.next_b1i_freq == b.next_b1i_freq && a.next_epochs == b.next_epochs &&
+         a.delay_resid == b.delay_resid;
 }
 
 std::string format(const char *pattern, ...) __attribute__((format(printf, 1, 2)));
@@ -404,6 +454,9 @@ std::string DiscReference::compare(const DiscExpect &x, const DiscRecord &got, c
   if (angle_distance(got.e_fll, x.e_fll, false) > kAngleTolerance) {
     add(format("e_fll %.9f, expected %.9f cycle", got.e_fll / kAngleScale, x.e_fll));
   }
+  if (angle_distance(got.e_fll_long, x.e_fll_long, false) > kAngleTolerance) {
+    add(format("e_fll_long %.9f, expected %.9f cycle", got.e_fll_long / kAngleScale, x.e_fll_long));
+  }
   if (std::llabs(int64_t(got.dll) - int64_t(ratio_code(x.dll))) > kRatioTolerance) {
     add(format("dll %.9f, expected %.9f", got.dll / kRatioScale, x.dll));
   }
@@ -445,6 +498,7 @@ DiscRecord DiscReference::quantize(const DiscExpect &x, const IntgRecord &intg) 
   d.four_quadrant = x.four_quadrant;
   d.e_pll = angle_code(x.e_pll);
   d.e_fll = angle_code(x.e_fll);
+  d.e_fll_long = angle_code(2.0 * x.e_fll_long) >> 1;
   d.dll = ratio_code(x.dll);
   d.e_sc_coherent = angle_code(x.e_sc_coherent);
   d.e_sc_noncoherent = angle_code(x.e_sc_noncoherent);
@@ -474,6 +528,7 @@ void LoopReference::start(unsigned channel, unsigned gen, unsigned mode, uint32_
   ch.profile_pullin = config.profile & 7u;
   ch.profile_lock = (config.profile >> 4) & 7u;
   ch.profile_coherent = (config.profile >> 8) & 7u;
+  ch.profile_freq = (config.profile >> 12) & 7u;
   const uint32_t word = mode == kModeB1iLegacy ? b1i_freq : b1c_freq;
   ch.v = int64_t(uint64_t(int64_t(int32_t(word))) << 32);
 }
@@ -489,9 +544,10 @@ LoopReference::Outcome LoopReference::update(const LoopRequest &req,
   if (!req.commit) return Outcome::kHeld;
 
   unsigned index = ch.profile_lock;
-  if (req.state == kStatePullIn) index = ch.profile_pullin;
+  if (req.state == kStatePullIn) index = req.freq_pull ? ch.profile_freq : ch.profile_pullin;
   if (req.state == kStateCoherent) index = ch.profile_coherent;
   const LoopProfile &p = profiles[index];
+  const int32_t e_fll = p.fll_long ? req.e_fll_long : req.e_fll;
   const int64_t n = req.epochs;
   const unsigned mode = ch.mode;
 
@@ -503,8 +559,8 @@ LoopReference::Outcome LoopReference::update(const LoopRequest &req,
   const uint32_t ehat_word = uint32_t(req.e_pll) + (v_w - f_k) * 20000u * uint32_t(req.epochs) +
                              (v_w - f_k1) * 40000u * uint32_t(req.force.next_epochs);
   const int32_t ehat = int32_t(ehat_word);
-  ch.a = wrap_add(ch.a, wrap_mul(n * n, wrap_add(p.pll_k3.apply(ehat), p.fll_k2.apply(req.e_fll))));
-  ch.v = wrap_add(wrap_add(ch.v, wrap_mul(n, wrap_add(p.pll_k2.apply(ehat), p.fll_k1.apply(req.e_fll)))), ch.a);
+  ch.a = wrap_add(ch.a, wrap_mul(n * n, wrap_add(p.pll_k3.apply(ehat), p.fll_k2.apply(e_fll))));
+  ch.v = wrap_add(wrap_add(ch.v, wrap_mul(n, wrap_add(p.pll_k2.apply(ehat), p.fll_k1.apply(e_fll)))), ch.a);
   const uint32_t word = uint32_t(round_word(wrap_add(ch.v, p.pll_k1.apply(ehat))));
 
   // Code loop
@@ -544,14 +600,18 @@ LoopReference::Outcome LoopReference::update(const LoopRequest &req,
       break;
   }
 
-  // Pull-in code correction
+  // Pull-in code corrections, ROUNDS of them, each over 2^G committed
+  // integrations counted from the start of PULL_IN
   if (req.state == kStatePullIn) {
-    const unsigned g = profiles[ch.profile_pullin].pullin_log2 & 7u;
+    const LoopProfile &pullin = profiles[ch.profile_pullin];
+    const unsigned g = pullin.pullin_log2 & 7u;
     const unsigned count = 1u << g;
-    if (ch.pullin_count < count) {
+    if (ch.pullin_rounds < pullin.rounds) {
       ch.pullin_sum += req.dll;
       ++ch.pullin_count;
-      if (ch.pullin_count == count) {
+      if (ch.pullin_count >= count) {
+        ch.pullin_count = 0;
+        ++ch.pullin_rounds;
         const int64_t average = ch.pullin_sum >> g;
         const int64_t gain = mode_has_b1i_data(mode) ? pullin_gain_b1i(ch.spacing_b1i)
                                                       : pullin_gain_pilot(ch.spacing_b1c);
@@ -563,6 +623,7 @@ LoopReference::Outcome LoopReference::update(const LoopRequest &req,
           out.slew_count = uint32_t(samples);
           out.fields |= kFieldSlew;
         }
+        ch.pullin_sum = 0;
       }
     }
   }
@@ -576,34 +637,42 @@ LoopReference::Outcome LoopReference::update(const LoopRequest &req,
 
 // Floating-point loop
 
+unsigned profile_index(uint32_t profile_word, const LoopRequest &req) {
+  if (req.state == kStatePullIn) return (profile_word >> (req.freq_pull ? 12 : 0)) & 7u;
+  if (req.state == kStateCoherent) return (profile_word >> 8) & 7u;
+  return (profile_word >> 4) & 7u;
+}
+
 void FloatLoop::start(unsigned mode, uint32_t b1c_freq, uint32_t b1i_freq, uint32_t code_freq,
                       const ChannelConfig &config) {
   (void)code_freq;
   mode_ = mode;
+  profile_word_ = config.profile;
   gain_ = mode_has_b1i_data(mode) ? dll_gain_b1i(config.spacing_b1i) : dll_gain_pilot(config.spacing_b1c);
   v_ = double(int32_t(mode == kModeB1iLegacy ? b1i_freq : b1c_freq));
   a_ = 0.0;
   u_ = 0.0;
+  z_ = 0.0;
   pullin_count_ = 0;
+  pullin_rounds_ = 0;
   pullin_sum_ = 0.0;
-  profile_pullin_ = config.profile & 7u;
-  profile_lock_ = (config.profile >> 4) & 7u;
 }
 
-unsigned FloatLoop::update(const LoopRequest &req, double e_pll, double e_fll, double dll,
+unsigned FloatLoop::update(const LoopRequest &req, const DiscExpect &x,
                            const std::array<LoopBandwidths, kProfiles> &profiles,
                            const LoopConstants &constants, LoopCommit &out) {
   if (!req.commit) return 0;
-  const LoopBandwidths &bw = profiles[req.state == kStatePullIn ? profile_pullin_ : profile_lock_];
+  const LoopBandwidths &bw = profiles[profile_index(profile_word_, req)];
   const double n = req.epochs;
   const bool b1i_carrier = mode_ == kModeB1iLegacy;
   const double f_k = double(int32_t(b1i_carrier ? req.force.b1i_freq : req.force.b1c_freq));
   const double f_k1 = double(int32_t(b1i_carrier ? req.force.next_b1i_freq : req.force.next_b1c_freq));
-  double ehat = e_pll + (v_ - f_k) / kAngleScale * 20000.0 * req.epochs +
+  double ehat = x.e_pll + (v_ - f_k) / kAngleScale * 20000.0 * req.epochs +
                 (v_ - f_k1) / kAngleScale * 40000.0 * req.force.next_epochs;
   ehat -= std::floor(ehat + 0.5);
+  const double e_fll = bw.fll_long ? x.e_fll_long : x.e_fll;
 
-  double k1 = 0.0, k2 = 0.0, k3 = 0.0, f1 = 0.0, f2 = 0.0, d1 = 0.0, d2 = 0.0;
+  double k1 = 0.0, k2 = 0.0, k3 = 0.0, f1 = 0.0, f2 = 0.0, d1 = 0.0, d2 = 0.0, s1 = 0.0, s2 = 0.0;
   if (bw.pll_hz > 0.0 && bw.pll_second_order) {
     const double w = bw.pll_hz / 0.53;
     k1 = 1.414 * w;
@@ -624,17 +693,33 @@ unsigned FloatLoop::update(const LoopRequest &req, double e_pll, double e_fll, d
     d1 = 1.414 * w * gain_;
     d2 = w * w * kT0 * gain_;
   }
+  if (bw.sc_hz > 0.0) {
+    const double w = bw.sc_hz / 0.53;
+    s1 = 1.414 * w;
+    s2 = w * w * kT0;
+  }
   a_ += n * n * (k3 * ehat + f2 * e_fll) * kHzToWord;
   v_ += n * (k2 * ehat + f1 * e_fll) * kHzToWord + a_;
   const double word = v_ + k1 * ehat * kHzToWord;
-  u_ += n * d2 * dll * kHzToWord;
-  const double code = u_ + d1 * dll * kHzToWord;
+  // D is a ratio here and 2^31 per unit at the port, so the DLL's unit factor halves
+  u_ += n * d2 * x.dll * kHzToWord;
+  const double code = u_ + d1 * x.dll * kHzToWord;
+
+  // Subcarrier branch: non-coherent error before COHERENT, coherent in it
+  double sc = 0.0;
+  if (mode_ == kModeJoint && req.sc_closed) {
+    const double e_sc = req.state == kStateCoherent ? x.e_sc_coherent : x.e_sc_noncoherent;
+    z_ += n * s2 * e_sc * kHzToWord;
+    sc = z_ + s1 * e_sc * kHzToWord;
+  } else {
+    z_ = 0.0;
+  }
 
   out = LoopCommit{};
   out.channel = req.channel;
   out.gen = req.gen;
   out.tag = req.epoch;
-  const auto to_word = [](double x) { return uint32_t(int64_t(std::floor(x + 0.5))); };
+  const auto to_word = [](double value) { return uint32_t(int64_t(std::floor(value + 0.5))); };
   const double f_sc = double(constants.f_sc);
   const double f_tick = double(constants.f_tick);
   if (mode_ == kModeB1iLegacy) {
@@ -646,17 +731,21 @@ unsigned FloatLoop::update(const LoopRequest &req, double e_pll, double e_fll, d
     out.code_freq = to_word(f_tick + word / 770.0 + code);
     out.fields = kFieldB1cFreq | kFieldCodeFreq;
     if (mode_ == kModeB1iBpskLike || mode_ == kModeJoint) {
-      out.b1i_freq = to_word(word * 109.0 / 110.0 - f_sc);
+      out.b1i_freq = to_word(word * 109.0 / 110.0 - f_sc + sc);
       out.fields |= kFieldB1iFreq;
     }
   }
 
   if (req.state == kStatePullIn) {
-    const unsigned count = 1u << (bw.pullin_log2 & 7u);
-    if (pullin_count_ < count) {
-      pullin_sum_ += dll;
-      if (++pullin_count_ == count) {
+    const LoopBandwidths &pullin = profiles[profile_word_ & 7u];
+    const unsigned count = 1u << (pullin.pullin_log2 & 7u);
+    if (pullin_rounds_ < (pullin.rounds & 3u)) {
+      pullin_sum_ += x.dll;
+      if (++pullin_count_ >= count) {
+        pullin_count_ = 0;
+        ++pullin_rounds_;
         const double ticks = pullin_sum_ / count * gain_;
+        pullin_sum_ = 0.0;
         const double samples = std::min(std::floor(std::fabs(ticks) * 64.0 + 0.5), 65535.0);
         if (samples > 0.0) {
           out.slew_rate = ticks >= 0.0 ? (1 << 26) : -(1 << 26);
@@ -837,7 +926,17 @@ void ModelNco::dump() {
   closed_force_.next_b1c_freq = w_c_;
   closed_force_.next_b1i_freq = w_i_;
   closed_force_.next_epochs = n_cur_;
+  closed_force_.delay_resid = delay_resid();
   force_ = next;
+}
+
+double ModelNco::code_delay() const {
+  return 14.0 * (double(kTicksPerEpoch) * epoch_ + double(tick_ % kTicksPerEpoch) + double(frac_) / kAngleScale);
+}
+
+int32_t ModelNco::delay_resid() const {
+  const uint32_t s = 2u * (uint32_t(phi_c_) - uint32_t(phi_i_)) - 0x80000000u;
+  return int32_t(14u * frac_ - s);
 }
 
 // Correlator generator
@@ -854,22 +953,28 @@ CorrelatorGenerator::CorrelatorGenerator(const SignalTruth &truth, double noise_
   double power = 0.0;
   constexpr int kPhases = 2048;
   constexpr int kDithers = 64;
+  const double span = std::ldexp(1.0, int(kDitherShift) - 16);
   for (int i = 0; i < kPhases; ++i) {
     const double phase = (i + 0.5) / kPhases;
     for (int m = 0; m < kDithers; ++m) {
-      const double dithered = phase + (m + 0.5) / kDithers / 32.0;
+      const double dithered = phase + (m + 0.5) / kDithers * span;
       const unsigned k = unsigned(std::floor((dithered - std::floor(dithered)) * 32.0)) & 31u;
       const std::complex<double> entry(table_cos(k), -table_sin(k));
-      sum += entry * phasor(phase + 1.0 / 64.0);
+      sum += entry * phasor(phase + span / 2.0);
     }
   }
   for (unsigned k = 0; k < 32; ++k) power += table_cos(k) * table_cos(k) + table_sin(k) * table_sin(k);
   table_gain_ = sum.real() / double(kPhases * kDithers);
   noise_per_sample_ = power / 32.0;
 
-  const double n0 = 2.0 * noise_sigma * noise_sigma / kSampleRate;
-  amp_b1c_ = std::sqrt(db_to_ratio(truth.cn0_dbhz) * n0);
-  amp_b1i_ = amp_b1c_ * std::sqrt(db_to_ratio(truth.b1i_to_b1c_db));
+  set_cn0(truth.cn0_dbhz);
+}
+
+void CorrelatorGenerator::set_cn0(double dbhz) {
+  truth_.cn0_dbhz = dbhz;
+  const double n0 = 2.0 * noise_sigma_ * noise_sigma_ / kSampleRate;
+  amp_b1c_ = std::sqrt(db_to_ratio(dbhz) * n0);
+  amp_b1i_ = amp_b1c_ * std::sqrt(db_to_ratio(truth_.b1i_to_b1c_db));
 }
 
 uint32_t CorrelatorGenerator::nh_code() const {
@@ -923,6 +1028,20 @@ int CorrelatorGenerator::true_epoch(double code_ticks) const {
 
 double CorrelatorGenerator::code_error_ticks(const ModelNco &nco) const {
   return true_code_ticks(elapsed(nco.next_sample())) - (start_code_ + nco.code_ticks());
+}
+
+double CorrelatorGenerator::combined_error(const ModelNco &nco) const {
+  return -double(nco.delay_resid()) / kAngleScale - 14.0 * code_error_ticks(nco);
+}
+
+double CorrelatorGenerator::tied_b1i_phase(const SignalTruth &truth, const NcoStart &start) {
+  const unsigned length = start.mode == kModeB1iLegacy ? kTicksPerEpoch : kB1cTicks;
+  const double code = double(start.epoch % kEpochsPerFrame) * kTicksPerEpoch +
+                      double((start.code_tick % length) % kTicksPerEpoch) + double(start.code_frac) / kAngleScale +
+                      truth.code_offset_ticks;
+  const double subcarrier = kSubcarrierPerTick * code;
+  const double phase = truth.carrier_phase_cycles - (subcarrier - std::floor(subcarrier));
+  return phase - std::floor(phase);
 }
 
 double CorrelatorGenerator::carrier_error_cycles(const ModelNco &nco) const {
@@ -1058,8 +1177,8 @@ IntgRecord CorrelatorGenerator::integrate(ModelNco &nco, unsigned channel, bool 
   uint64_t cross = 0;
   uint64_t dot = 0;
   bool have_h1 = false;
-  int64_t h1_re = 0;
-  int64_t h1_im = 0;
+  std::array<int64_t, 3> h1_re{};
+  std::array<int64_t, 3> h1_im{};
   const uint32_t nh = nh_code();
   const unsigned mode = nco.mode();
 
@@ -1075,20 +1194,22 @@ IntgRecord CorrelatorGenerator::integrate(ModelNco &nco, unsigned channel, bool 
       im[k] = wrap26(int64_t(std::floor(im_d[k] + 0.5)));
     }
 
-    // FLL prompt before secondary wipe-off
-    int64_t f_re = re[kB1iP];
-    int64_t f_im = im[kB1iP];
+    // FLL half-sums of E, P and L of the FLL prompt's code, before secondary wipe-off
     const bool pilot_fll = mode == kModeB1cPilot || mode == kModeB1cDataPilot ||
                            ((mode == kModeB1iBpskLike || mode == kModeJoint) && !single_epoch);
-    if (pilot_fll) pilot_prompt(re[kPilotP], im[kPilotP], re[kBoc6P], im[kBoc6P], f_re, f_im);
+    std::array<int64_t, 3> f_re{};
+    std::array<int64_t, 3> f_im{};
+    fll_triple(re, im, pilot_fll, f_re, f_im);
     if (!half.half) {
       have_h1 = true;
       h1_re = f_re;
       h1_im = f_im;
     } else {
       if (have_h1) {
-        cross += uint64_t(f_im * h1_re - f_re * h1_im);
-        dot += uint64_t(f_re * h1_re + f_im * h1_im);
+        for (unsigned k = 0; k < 3; ++k) {
+          cross += uint64_t(f_im[k] * h1_re[k] - f_re[k] * h1_im[k]);
+          dot += uint64_t(f_re[k] * h1_re[k] + f_im[k] * h1_im[k]);
+        }
       }
       have_h1 = false;
     }
@@ -1136,125 +1257,6 @@ IntgRecord CorrelatorGenerator::integrate(ModelNco &nco, unsigned channel, bool 
   return r;
 }
 
-// Sequencer reference
-
-void SeqReference::reset() { channels_.fill(Channel{}); }
-
-void SeqReference::enter(Channel &ch, unsigned state) {
-  if (state != ch.state) ch.events |= kEventState;
-  ch.state = state;
-  ch.in_state = 0;
-  ch.pll_held = 0;
-  ch.pll_lost = 0;
-  ch.code_lost = 0;
-  if (state == kStateHandoff || state == kStateIdle || state == kStateReacq) ch.declared = false;
-}
-
-void SeqReference::on_run(unsigned channel, unsigned run, bool start_late) {
-  Channel &ch = channels_[channel];
-  const unsigned before = ch.run;
-  ch.run = run;
-  if (ch.manual || before == run) return;
-  if (run == 1) {
-    enter(ch, kStateHandoff);
-  } else if (run == 2 && before == 1) {
-    enter(ch, kStatePullIn);
-  } else if (run == 0 && ch.state != kStateReacq) {
-    if (start_late && before == 1) ch.events |= kEventStartLate;
-    enter(ch, kStateIdle);
-  }
-}
-
-SeqStep SeqReference::on_disc(const DiscRecord &d, unsigned present_gen, const SeqSettings &settings) {
-  Channel &ch = channels_[d.channel % kChannels];
-  SeqStep step;
-  LoopRequest &r = step.request;
-  r.channel = d.channel;
-  r.gen = d.gen;
-  r.epoch = d.epoch;
-  r.epochs = d.epochs;
-  r.mode = d.mode;
-  r.state = ch.state;
-  r.first = d.first;
-  r.e_pll = d.e_pll;
-  r.e_fll = d.e_fll;
-  r.dll = d.dll;
-  r.force = d.force;
-  step.pll_locked = int16_t(d.pll_metric) >= int16_t(settings.pll_thr);
-  step.code_locked = d.cn0 >= settings.code_thr;
-  const bool tracking = ch.state >= kStatePullIn && ch.state <= kStateFallback;
-  r.commit = tracking && !ch.manual && (d.gen & 0xFFu) == (present_gen & 0xFFu);
-  if (!r.commit) {
-    step.state = ch.state;
-    return step;
-  }
-
-  const unsigned n = d.epochs;
-  const unsigned before = ch.events;
-  if (ch.state == kStatePullIn) {
-    ch.in_state += n;
-    if (ch.in_state >= settings.dwell_pullin) {
-      if (step.code_locked) {
-        enter(ch, kStatePllLock);
-      } else {
-        ch.events |= kEventCodeLoss;
-        enter(ch, kStateReacq);
-      }
-    }
-  } else {
-    ch.in_state += n;
-    ch.pll_held = step.pll_locked ? ch.pll_held + n : 0;
-    ch.pll_lost = step.pll_locked ? 0 : ch.pll_lost + n;
-    ch.code_lost = step.code_locked ? 0 : ch.code_lost + n;
-    if (!ch.declared && ch.pll_held >= settings.dwell_pll) {
-      ch.declared = true;
-      step.declared = true;
-    }
-    if (ch.code_lost >= settings.loss_count) {
-      ch.events |= kEventCodeLoss;
-      enter(ch, kStateReacq);
-    } else if (ch.declared && ch.pll_lost >= settings.loss_count) {
-      ch.events |= kEventCarrierLoss;
-      enter(ch, kStateReacq);
-    } else if (!ch.declared && ch.in_state >= settings.dwell_pll + settings.loss_count) {
-      ch.events |= kEventCarrierLoss;
-      enter(ch, kStateReacq);
-    }
-  }
-  if (ch.state == kStateReacq) {
-    r.commit = false;
-    step.stop = true;
-  }
-  step.events = ch.events & ~before;
-  step.state = ch.state;
-  return step;
-}
-
-bool SeqReference::command(unsigned channel, unsigned command, unsigned mode) {
-  Channel &ch = channels_[channel];
-  switch (command) {
-    case kCmdAcquire:
-      if (mode == kModeOff) return false;
-      enter(ch, kStateReacq);
-      return true;
-    case kCmdStop:
-      enter(ch, kStateIdle);
-      return true;
-    case kCmdManual:
-      ch.manual = true;
-      return true;
-    case kCmdAuto:
-      ch.manual = false;
-      ch.in_state = 0;
-      ch.pll_held = 0;
-      ch.pll_lost = 0;
-      ch.code_lost = 0;
-      return true;
-    default:
-      return false;
-  }
-}
-
 // Reference channel
 
 ReferenceChannel::ReferenceChannel(const ChannelSetup &setup)
@@ -1285,7 +1287,7 @@ bool ReferenceChannel::step() {
   last_intg_ = generator_.integrate(nco_, c, single_epoch);
   const DiscExpect x = disc_.compute(last_intg_, single_epoch, false, setup_.disc);
   last_disc_ = DiscReference::quantize(x, last_intg_);
-  const SeqStep s = seq_.on_disc(last_disc_, nco_.gen(), setup_.seq);
+  SeqStep s = seq_.on_disc(last_disc_, nco_.gen(), setup_.seq);
   epochs_ += last_intg_.epochs;
   if (s.declared && lock_epoch_ < 0) lock_epoch_ = int(epochs_);
   if (s.stop) {
@@ -1293,14 +1295,15 @@ bool ReferenceChannel::step() {
     running_ = false;
     return false;
   }
+
+  const LoopRequest &r = s.request;
   LoopCommit commit;
   if (setup_.float_loop) {
-    if (float_loop_.update(s.request, x.e_pll, x.e_fll, x.dll, setup_.bandwidths, setup_.constants, commit)) {
-      nco_.commit(commit, int(s.request.epoch));
+    if (float_loop_.update(r, x, setup_.bandwidths, setup_.constants, commit)) {
+      nco_.commit(commit, int(r.epoch));
     }
-  } else if (loop_.update(s.request, setup_.profiles, setup_.constants, commit) ==
-             LoopReference::Outcome::kCommit) {
-    nco_.commit(commit, int(s.request.epoch));
+  } else if (loop_.update(r, setup_.profiles, setup_.constants, commit) == LoopReference::Outcome::kCommit) {
+    nco_.commit(commit, int(r.epoch));
   }
   return true;
 }

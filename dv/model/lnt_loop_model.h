@@ -74,6 +74,8 @@ struct ForceWords {
   uint32_t next_b1c_freq = 0;
   uint32_t next_b1i_freq = 0;
   unsigned next_epochs = 1;
+  // (c - s) - round(c - s) after the closing dump sample, 2^32 per T_s
+  int32_t delay_resid = 0;
 };
 
 struct IntgRecord {
@@ -108,6 +110,7 @@ struct DiscRecord {
   bool four_quadrant = false;
   int32_t e_pll = 0;
   int32_t e_fll = 0;
+  int32_t e_fll_long = 0;
   int32_t dll = 0;
   int32_t e_sc_coherent = 0;
   int32_t e_sc_noncoherent = 0;
@@ -127,12 +130,14 @@ struct LoopRequest {
   unsigned epochs = 1;
   unsigned mode = 0;
   unsigned state = kStateIdle;
+  bool freq_pull = false;
   bool first = false;
   bool commit = false;
   bool sc_closed = false;
   bool step_b1c = false;
   int32_t e_pll = 0;
   int32_t e_fll = 0;
+  int32_t e_fll_long = 0;
   int32_t dll = 0;
   int32_t e_sc = 0;
   ForceWords force;
@@ -168,7 +173,11 @@ struct LoopProfile {
   Coef fll_k1, fll_k2;
   Coef dll_k1, dll_k2;
   Coef sc_k1, sc_k2;
+  // PROF_PULLIN_AVG fields
   unsigned pullin_log2 = 4;
+  bool fll_long = false;
+  unsigned rounds = 1;
+  uint32_t pullin_reg() const;
 };
 
 struct LoopConstants {
@@ -183,6 +192,8 @@ struct LoopBandwidths {
   double dll_hz = 0.0;
   double sc_hz = 0.0;
   unsigned pullin_log2 = 4;
+  bool fll_long = false;
+  unsigned rounds = 1;
   // A first-order FLL leaves the frequency-rate state alone
   bool fll_second_order = true;
   // A second-order PLL (w = B/0.53, K1 = 1.414 w, K2 = w^2 T0, K3 = 0) instead of the third-order one
@@ -224,6 +235,7 @@ struct DiscExpect {
   bool four_quadrant = false;
   double e_pll = 0.0;  // cycles
   double e_fll = 0.0;
+  double e_fll_long = 0.0;
   double dll = 0.0;  // ratio
   double e_sc_coherent = 0.0;
   double e_sc_noncoherent = 0.0;
@@ -257,8 +269,24 @@ class DiscReference {
     __int128 j = 0;
     __int128 k = 0;
   };
+  // E, P and L of the FLL code of the previous integration
+  struct Previous {
+    bool valid = false;
+    bool pilot = false;
+    unsigned gen = 0;
+    unsigned epoch = 0;
+    unsigned epochs = 0;
+    std::array<int64_t, 3> re{};
+    std::array<int64_t, 3> im{};
+  };
   std::array<Smooth, kChannels> smooth_{};
+  std::array<Previous, kChannels> previous_{};
 };
+
+// FLL sums of the spec's "FLL half-sums": E, P and L of the FLL prompt's code,
+// before secondary wipe-off, from one correlator set
+void fll_triple(const CorrelatorSums &re, const CorrelatorSums &im, bool pilot, std::array<int64_t, 3> &out_re,
+                std::array<int64_t, 3> &out_im);
 
 // Integer loop filters of the specification, bit for bit
 class LoopReference {
@@ -284,37 +312,44 @@ class LoopReference {
     unsigned profile_pullin = 0;
     unsigned profile_lock = 0;
     unsigned profile_coherent = 0;
+    unsigned profile_freq = 0;
     int64_t v = 0;
     int64_t a = 0;
     int64_t u = 0;
     int64_t z = 0;
     unsigned pullin_count = 0;
+    unsigned pullin_rounds = 0;
     int64_t pullin_sum = 0;
   };
   std::array<Channel, kChannels> channels_{};
   unsigned stale_drops_ = 0;
 };
 
+// Profile of an update: FREQ, PULLIN, COHERENT or LOCK by the request's state
+unsigned profile_index(uint32_t profile_word, const LoopRequest &request);
+
 // The same loops in double precision with the same update timing
 class FloatLoop {
  public:
   void start(unsigned mode, uint32_t b1c_freq, uint32_t b1i_freq, uint32_t code_freq,
              const ChannelConfig &config);
-  // Errors in cycles and D as a ratio; returns the fields to commit (0 for none)
-  unsigned update(const LoopRequest &request, double e_pll, double e_fll, double dll,
+  // Errors in cycles and D as a ratio (e_sc of the branch the state selects);
+  // returns the fields to commit (0 for none)
+  unsigned update(const LoopRequest &request, const DiscExpect &errors,
                   const std::array<LoopBandwidths, kProfiles> &profiles, const LoopConstants &constants,
                   LoopCommit &commit);
 
  private:
   unsigned mode_ = 0;
+  uint32_t profile_word_ = 0;
   double gain_ = 1.0;
   double v_ = 0.0;  // word
   double a_ = 0.0;  // word per integration
   double u_ = 0.0;  // code word
+  double z_ = 0.0;  // subcarrier word
   unsigned pullin_count_ = 0;
+  unsigned pullin_rounds_ = 0;
   double pullin_sum_ = 0.0;
-  unsigned profile_pullin_ = 0;
-  unsigned profile_lock_ = 0;
 };
 
 // Integration-level NCO of one channel with the specification's dump rules.
@@ -374,6 +409,10 @@ class ModelNco {
 
   // Next half-epoch of the channel
   HalfEpoch advance();
+  // Code delay c and subcarrier delay s of the spec's "Combined delay", in T_s,
+  // of the context for the next sample; r = (c - s) - round(c - s)
+  double code_delay() const;
+  int32_t delay_resid() const;
   // Force words of the integration that the last advance() closed
   const ForceWords &closed_force() const { return closed_force_; }
   unsigned closed_epochs() const { return closed_epochs_; }
@@ -466,12 +505,16 @@ class CorrelatorGenerator {
   // Truth controls for tests
   void add_carrier_cycles(double cycles) { carrier_jump_ += cycles; }
   void set_doppler(double hz) { truth_.doppler_hz = hz; }
+  // A change of the signal level from the next integration on, the noise unchanged
+  void set_cn0(double dbhz);
   const SignalTruth &truth() const { return truth_; }
   const std::vector<uint8_t> &secondary() const { return secondary_; }
   uint32_t nh_code() const;
 
   // Truth minus replica at the NCO's next sample
   double code_error_ticks(const ModelNco &nco) const;
+  // Combined delay minus the true code delay, in T_s, at the NCO's next sample
+  double combined_error(const ModelNco &nco) const;
   double carrier_error_cycles(const ModelNco &nco) const;
   // Truth at a number of samples after the start sample
   double elapsed(uint64_t sample) const;
@@ -480,6 +523,9 @@ class CorrelatorGenerator {
   int true_epoch(double code_ticks) const;
 
   static double correlation(int received, int replica, double offset_ticks);
+  // B1I phase at the start that the subcarrier ties to the B1C phase and the
+  // code, for a channel started from this context
+  static double tied_b1i_phase(const SignalTruth &truth, const NcoStart &start);
   enum Pulse { kPulseBpsk = 0, kPulseBoc11 = 1, kPulseBoc61 = 2 };
   double table_gain() const { return table_gain_; }
   double noise_per_sample() const { return noise_per_sample_; }
@@ -506,8 +552,8 @@ class CorrelatorGenerator {
   double amp_b1i_ = 0.0;
 };
 
-// Sequencer reference for the states built so far (IDLE, HANDOFF, PULL_IN,
-// PLL_LOCK, REACQ), commands, events and the loop request it forms
+// Sequencer reference: every state of the channel sequencer, commands,
+// events, acquisition requests, the handoff words and the loop request it forms
 struct SeqSettings {
   int32_t pll_thr = 0x4CCD;
   uint32_t code_thr = 0x1A00;
@@ -515,17 +561,64 @@ struct SeqSettings {
   unsigned dwell_pullin = 120;
   unsigned dwell_pll = 50;
   unsigned loss_count = 20;
+  unsigned dwell_fll = 0;
+  unsigned dwell_sc = 50;
+  unsigned ambig_epochs = 50;
+  unsigned fallback_dwell = 1000;
+  unsigned retry_sc = 3;
+  unsigned retry_acq = 3;
 };
 
 struct SeqStep {
   LoopRequest request;
   bool stop = false;
-  unsigned events = 0;
+  unsigned events = 0;  // every event of this record, set before or not
   unsigned state = kStateIdle;
   bool pll_locked = false;
   bool code_locked = false;
+  bool sc_locked = false;
   bool declared = false;  // PLL lock declared with this record
+  bool window_closed = false;  // an AMBIGUITY window ended with this record
+  bool window_passed = false;
 };
+
+// Acquisition registers and constants an ACQUIRE command or a request reads
+struct SeqAcquire {
+  unsigned mode = kModeB1cPilot;
+  uint32_t dopp_start = 0;
+  uint32_t dopp_step = 0;
+  unsigned bins = 1;
+  unsigned coh = 0;  // coherent block of COH + 1 ms
+  unsigned entry_length = kB1cTicks / 2;  // chips of the channel's search entry
+  uint32_t f_sc = kLoopFScReset;
+};
+
+// Request as the channel holds it while in REACQ
+struct SeqSearch {
+  bool pending = false;
+  bool from_loss = false;
+  bool boc = false;
+  uint32_t center = 0;
+  uint32_t dopp_start = 0;
+  uint32_t d_last = 0;
+  unsigned tries = 0;
+};
+
+// Handoff words from a confirmation result
+struct SeqHandoff {
+  uint64_t start = 0;
+  uint32_t tick = 0;
+  uint32_t frac = 0;
+  unsigned epoch = 0;
+  uint32_t b1c_freq = 0;
+  uint32_t b1i_freq = 0;
+  uint32_t code_freq = 0;
+};
+
+// Largest DOPP_STEP of a coherent block of COH + 1 ms
+uint32_t dopp_step_limit(unsigned coh);
+SeqHandoff handoff_words(unsigned mode, uint32_t code_phase, uint32_t doppler, uint64_t s0,
+                         uint64_t index, uint32_t f_sc, uint32_t f_tick);
 
 class SeqReference {
  public:
@@ -534,11 +627,24 @@ class SeqReference {
   void on_run(unsigned channel, unsigned run, bool start_late);
   SeqStep on_disc(const DiscRecord &disc, unsigned present_gen, const SeqSettings &settings);
   bool command(unsigned channel, unsigned command, unsigned mode);
+  // ACQUIRE with the checks of the acquisition registers
+  bool command(unsigned channel, unsigned command, const SeqAcquire &acquire);
+  // Acquisition registers a request after a loss of lock reads
+  void set_acquire(unsigned channel, const SeqAcquire &acquire) { channels_[channel].acquire = acquire; }
+  // The request entered the acquisition queue
+  void take(unsigned channel);
+  // Outcome of a search attempt; true when the channel hands off
+  bool on_result(unsigned channel, bool detected, const SeqSettings &settings);
   unsigned state(unsigned channel) const { return channels_[channel].state; }
   bool manual(unsigned channel) const { return channels_[channel].manual; }
   bool declared(unsigned channel) const { return channels_[channel].declared; }
+  unsigned sc_retries(unsigned channel) const { return channels_[channel].sc_retries; }
+  const SeqSearch &search(unsigned channel) const { return channels_[channel].search; }
   unsigned events(unsigned channel) const { return channels_[channel].events; }
   void clear_events(unsigned channel, unsigned bits) { channels_[channel].events &= ~bits; }
+  // SEQ_CH_STATE fields the sequencer owns: STATE, REQ_PENDING, MANUAL,
+  // SC_RETRIES and ACQ_TRIES
+  uint32_t state_word(unsigned channel) const;
 
  private:
   struct Channel {
@@ -546,13 +652,23 @@ class SeqReference {
     unsigned run = 0;
     bool manual = false;
     bool declared = false;
+    unsigned mode = 0;
     unsigned in_state = 0;
     unsigned pll_held = 0;
     unsigned pll_lost = 0;
     unsigned code_lost = 0;
+    unsigned sc_held = 0;
+    unsigned sc_lost = 0;
+    unsigned sc_retries = 0;
+    int64_t window_resid = 0;
+    unsigned window_epochs = 0;
     unsigned events = 0;
+    unsigned fired = 0;  // events of the step being handled
+    SeqAcquire acquire;
+    SeqSearch search;
   };
   void enter(Channel &channel, unsigned state);
+  void lose(Channel &channel, unsigned event, const DiscRecord &disc);
   std::array<Channel, kChannels> channels_{};
 };
 

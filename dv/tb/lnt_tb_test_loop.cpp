@@ -22,6 +22,11 @@ constexpr unsigned kReportLimit = 12;
 constexpr unsigned kServiceCycles = 2000;
 constexpr size_t kOffsetSamples = 256;
 constexpr unsigned kUnusedEntry = 63;
+constexpr unsigned kProfileFreqShift = 12;
+constexpr unsigned kPullinAvgFllLong = 1u << 8;
+constexpr unsigned kPullinAvgRoundsShift = 12;
+constexpr unsigned kPullinAvgRoundsMask = 0x3u;
+constexpr unsigned kEpochsPerSymbol = 10;
 
 bool in_window(uint32_t addr, uint32_t base) { return addr >= base && addr < base + 0x1000u; }
 
@@ -33,6 +38,10 @@ bool regs_model_address(uint32_t addr) {
 
 int64_t q770(uint32_t word) {
   return (int64_t(int32_t(word)) * int64_t(LNT_LOOP_RECIP_770) + (int64_t(1) << 31)) >> 32;
+}
+
+int64_t q763(uint32_t word) {
+  return (int64_t(int32_t(word)) * int64_t(LNT_LOOP_RECIP_763) + (int64_t(1) << 31)) >> 32;
 }
 
 }  // namespace
@@ -81,7 +90,9 @@ ProfileRegisters profile_registers(const LoopProfile &profile, double dll_gain) 
     regs.coefficients[7] = coefficient_register(1.414 * w, kCarrierUnit);
     regs.coefficients[8] = coefficient_register(w * w * kT0, kCarrierUnit);
   }
-  regs.pullin_avg = profile.pullin_log2 & LNT_PROF_PULLIN_AVG_LOG2_MASK;
+  regs.pullin_avg = (profile.pullin_log2 & LNT_PROF_PULLIN_AVG_LOG2_MASK) |
+                    ((profile.rounds & kPullinAvgRoundsMask) << kPullinAvgRoundsShift) |
+                    (profile.fll_long ? kPullinAvgFllLong : 0u);
   return regs;
 }
 
@@ -130,6 +141,14 @@ void Replay::close(unsigned channel) {
   ch.optional_from = ch.last_dump_sample + 1;
 }
 
+void Replay::set_generation(unsigned channel, unsigned gen) {
+  channels_.at(channel).gen = int(gen & LNT_NCO_STATUS_GEN_MASK);
+}
+
+bool Replay::other_run(Channel &ch, unsigned gen) {
+  return ch.gen >= 0 && unsigned(ch.gen) != (gen & LNT_NCO_STATUS_GEN_MASK);
+}
+
 void Replay::set_meas_window(uint64_t from, uint64_t until) {
   meas_from_ = from;
   meas_until_ = until;
@@ -139,6 +158,10 @@ void Replay::dump_record(const lnt::DumpRecord &record) {
   Channel &ch = channels_.at(record.header.channel);
   if (!ch.tracked) {
     fail("dump record of channel %u, which the test never started", record.header.channel);
+    return;
+  }
+  if (other_run(ch, record.header.gen)) {
+    ++ch.other_generation;
     return;
   }
   if (!ch.open_loop && !ch.records.empty() && ch.records.front().header.gen != record.header.gen) {
@@ -154,6 +177,10 @@ void Replay::meas_record(const lnt::MeasRecord &record) {
     fail("measurement record of channel %u, which the test never started", record.header.channel);
     return;
   }
+  if (other_run(ch, record.header.gen)) {
+    ++ch.other_generation;
+    return;
+  }
   ch.meas.push_back(record);
 }
 
@@ -161,6 +188,10 @@ void Replay::symbol_record(const lnt::SymbolRecord &record) {
   Channel &ch = channels_.at(record.header.channel);
   if (!ch.tracked) {
     fail("symbol record of channel %u, which the test never started", record.header.channel);
+    return;
+  }
+  if (other_run(ch, record.header.gen)) {
+    ++ch.other_generation;
     return;
   }
   ch.symbols.push_back(record);
@@ -173,6 +204,7 @@ bool Replay::blocked() {
   for (unsigned c = 0; c < kLoopChannels; ++c) {
     Channel &ch = channels_[c];
     if (!ch.tracked || ch.open_loop || ch.closed || model_.run_state(c) != lnt::kRunning) continue;
+    if (other_run(ch, model_.generation(c))) continue;
     const size_t target = ch.emitted + 1;
     if (ch.committed >= target) continue;
     if (ch.committed + 1 < target) ch.committed = target - 1;
@@ -198,13 +230,20 @@ void Replay::commit_next(unsigned channel) {
   if (r.slew_count != 0) fields |= lnt::kFieldSlew;
   if (values.step != 0) fields |= lnt::kFieldStep;
   model_.loop_commit(channel, model_.generation(channel), fields, values);
+
+  // The sequencer levels in force at this dump are not visible to the
+  // testbench, so they are taken from the length of the next integration.
+  // A length above 1 that does not divide 10 needs a confirmed pilot.
+  const bool single = r.epochs == 1;
+  const bool confirmed = !single && kEpochsPerSymbol % r.epochs != 0;
+  model_.set_sequencer(channel, single, confirmed);
   ch.committed = target;
 }
 
 void Replay::collect() {
   for (const lnt::Integration &intg : model_.integrations()) {
     Channel &ch = channels_[intg.channel];
-    if (!ch.tracked) continue;
+    if (!ch.tracked || other_run(ch, intg.gen)) continue;
     if (!ch.closed) ch.last_dump_sample = intg.sample;
     if (ch.open_loop) {
       ++ch.emitted;
@@ -237,13 +276,13 @@ void Replay::collect() {
 
   for (const lnt::Latch &latch : model_.latches()) {
     Channel &ch = channels_[latch.channel];
-    if (ch.tracked) ch.latches.push_back(latch);
+    if (ch.tracked && !other_run(ch, latch.gen)) ch.latches.push_back(latch);
   }
   model_.latches().clear();
 
   for (const lnt::Symbol &symbol : model_.symbols()) {
     Channel &ch = channels_[symbol.channel];
-    if (ch.tracked && symbol.sym_en) ch.model_symbols.push_back(symbol);
+    if (ch.tracked && symbol.sym_en && !other_run(ch, symbol.gen)) ch.model_symbols.push_back(symbol);
   }
   model_.symbols().clear();
   model_.partial_sums().clear();
@@ -476,6 +515,7 @@ void LoopHarness::start_signal(const std::vector<lnt::SatelliteParams> &params, 
                                unsigned epoch_max) {
   signal = signal_plan(tb, params, epoch_min, epoch_max);
   satellites_.clear();
+  past_.clear();
   for (size_t k = 0; k < params.size(); ++k) {
     satellites_.emplace_back(params[k], signal.codes[k], signal.source.noise_sigma);
   }
@@ -492,35 +532,99 @@ lnt::Staging LoopHarness::truth(unsigned satellite, unsigned mode, uint64_t s0) 
   return follow(signal, satellite, mode, s0);
 }
 
+const lnt::Satellite &LoopHarness::truth_at(unsigned satellite, uint64_t index, uint64_t &n) const {
+  for (const Segment &segment : past_) {
+    if (index < segment.until) {
+      n = uint64_t(int64_t(index) - segment.offset);
+      return segment.satellites.at(satellite);
+    }
+  }
+  n = uint64_t(int64_t(index) - signal.offset);
+  return satellites_.at(satellite);
+}
+
 double LoopHarness::truth_doppler(unsigned satellite, uint64_t index) const {
-  return satellites_.at(satellite).doppler(uint64_t(int64_t(index) - signal.offset));
+  uint64_t n = 0;
+  const lnt::Satellite &truth = truth_at(satellite, index, n);
+  return truth.doppler(n);
 }
 
 double LoopHarness::truth_ticks(unsigned satellite, uint64_t index) const {
-  return satellites_.at(satellite).tick_position(uint64_t(int64_t(index) - signal.offset));
+  uint64_t n = 0;
+  const lnt::Satellite &truth = truth_at(satellite, index, n);
+  return truth.tick_position(n);
+}
+
+// The synthesizer restarts at its sample 0 on the capture that start_signal
+// counts as the first, so the old run's sample m there is known exactly, and
+// each satellite is restarted from its state at m. The B1I phase follows,
+// because the subcarrier phase is 7 times the tick position.
+void LoopHarness::change_satellite(unsigned k, const std::function<void(lnt::SatelliteParams &)> &edit) {
+  const uint64_t now = last_index_;
+  tb.wait_until([&] { return last_index_ > now; }, 400, "a delivered sample");
+  const size_t log_start = tb.smp.log().size() + 1;
+  const uint64_t m = log_start - signal_log_start_;
+  std::vector<lnt::SatelliteParams> params = signal.source.satellites;
+  for (size_t j = 0; j < params.size(); ++j) {
+    const lnt::Satellite &old = satellites_.at(j);
+    if (params[j].doppler_accel_hz_s2 != 0.0) fail_now("testbench: a change needs a Doppler without acceleration");
+    params[j].start_tick = old.tick_position(m);
+    params[j].carrier_phase_cycles = std::fmod(old.carrier_cycles_b1c(m), 1.0);
+    params[j].doppler_hz = old.doppler(m);
+  }
+  edit(params.at(k));
+
+  Segment segment;
+  segment.offset = signal.offset;
+  segment.until = ~uint64_t(0);
+  segment.satellites = satellites_;
+  past_.push_back(segment);
+  satellites_.clear();
+  for (size_t j = 0; j < params.size(); ++j) {
+    satellites_.emplace_back(params[j], signal.codes[j], signal.source.noise_sigma);
+  }
+  signal.source.satellites = params;
+  signal_log_start_ = log_start;
+  tb.smp.set_source(signal.source, signal.seed);
+  offset_known_ = false;
+  recent_.clear();
+  tb.wait_until([&] { return offset_known_; }, 40000, "the changed signal to reach the core");
+  past_.back().until = uint64_t(signal.offset);
+  note("satellite %u changed from sample %" PRId64 " on", k, signal.offset);
 }
 
 lnt::Staging LoopHarness::handoff(unsigned satellite, unsigned mode, uint64_t s0,
                                   double doppler_error_hz, double code_error_ticks) const {
-  if (mode == lnt::kModeB1iLegacy) fail_now("testbench: the handoff steps cover modes 2 to 5");
+  const bool legacy = mode == lnt::kModeB1iLegacy;
   lnt::Staging staging = truth(satellite, mode, s0);
   staging.b1c_freq = carrier_word(truth_doppler(satellite, s0) + doppler_error_hz);
   staging.b1i_freq = (mode == lnt::kModeB1cPilot || mode == lnt::kModeB1cDataPilot)
                          ? 0u
                          : b1i_word_for(staging.b1c_freq);
   staging.code_freq = uint32_t(int64_t(LNT_LOOP_F_TICK_RESET) + q770(staging.b1c_freq));
+  if (legacy) {
+    // B1I sits at 109/110 of the B1C Doppler, and the code word follows it by 1/763
+    const double b1i_doppler = truth_doppler(satellite, s0) * 109.0 / 110.0 + doppler_error_hz;
+    staging.b1i_freq = carrier_word(b1i_doppler) - LNT_LOOP_F_SC_RESET;
+    staging.code_freq = uint32_t(int64_t(LNT_LOOP_F_TICK_RESET) +
+                                 q763(staging.b1i_freq + LNT_LOOP_F_SC_RESET));
+    staging.b1c_freq = 0;
+  }
   staging.b1c_phase = 0;
   staging.b1i_phase = 0;
 
-  const uint64_t span = uint64_t(lnt::kB1cTicks) << 32;
+  const uint64_t span = uint64_t(legacy ? lnt::kB1iChips : lnt::kB1cTicks) << 32;
   const uint64_t position = (uint64_t(staging.code_tick) << 32) | staging.code_frac;
   const int64_t shift = std::llround(code_error_ticks * kTwoTo32);
   const int64_t wrapped = (int64_t(position % span) + shift + int64_t(span)) % int64_t(span);
   const uint64_t moved = uint64_t(wrapped);
   const unsigned old_period = staging.code_tick / lnt::kTicksPerEpoch;
+  const bool wrapped_back = legacy && shift < 0 && int64_t(position % span) + shift < 0;
+  const bool wrapped_ahead = legacy && shift > 0 && int64_t(position % span) + shift >= int64_t(span);
   staging.code_tick = unsigned(moved >> 32);
   staging.code_frac = uint32_t(moved);
-  const int delta = int((staging.code_tick / lnt::kTicksPerEpoch + 15 - old_period) % 10) - 5;
+  int delta = int((staging.code_tick / lnt::kTicksPerEpoch + 15 - old_period) % 10) - 5;
+  if (legacy) delta = wrapped_back ? -1 : wrapped_ahead ? 1 : 0;
   staging.epoch = unsigned((int(staging.epoch) + delta + int(lnt::kEpochsPerFrame)) %
                            int(lnt::kEpochsPerFrame));
   return staging;
@@ -578,6 +682,11 @@ void LoopHarness::write_sequencer(const SequencerPlan &plan) {
   write(LNT_SEQ_PLL_LOCK_THR, plan.pll_lock_thr);
   write(LNT_SEQ_CODE_LOCK_THR, plan.code_lock_thr);
   write(LNT_DISC_LOCK_FILTER, plan.lock_filter);
+  write(LNT_SEQ_SC_LOCK_THR, plan.sc_lock_thr);
+  write(LNT_SEQ_DWELL_SC, plan.dwell_sc);
+  write(LNT_SEQ_AMBIG_EPOCHS, plan.ambig_epochs);
+  write(LNT_SEQ_FALLBACK_DWELL, plan.fallback_dwell);
+  write(LNT_SEQ_RETRY_LIMIT, plan.retry_limit);
 }
 
 void LoopHarness::configure(unsigned channel, const LoopChannel &setup) {
@@ -597,7 +706,8 @@ void LoopHarness::configure(unsigned channel, const LoopChannel &setup) {
   config.code_sec = setup.satellite;
   config.profile = (setup.profile_pullin << LNT_CH_PROFILE_PULLIN_SHIFT) |
                    (setup.profile_lock << LNT_CH_PROFILE_LOCK_SHIFT) |
-                   (setup.profile_coherent << LNT_CH_PROFILE_COH_SHIFT);
+                   (setup.profile_coherent << LNT_CH_PROFILE_COH_SHIFT) |
+                   (setup.profile_freq << kProfileFreqShift);
   config.tag = setup.tag;
 
   write(LNT_CH_MODE(channel), (config.mode << LNT_CH_MODE_MODE_SHIFT) |
@@ -616,7 +726,8 @@ void LoopHarness::configure(unsigned channel, const LoopChannel &setup) {
             [channel, config](lnt::Track &model) { model.set_config(channel, config); });
 }
 
-void LoopHarness::start(unsigned channel, const lnt::Staging &staging) {
+void LoopHarness::start(unsigned channel, const lnt::Staging &staging,
+                        const std::function<void()> &before_go) {
   const uint32_t block = LNT_NCO_REG(channel, 0);
   write(block + LNT_NCO_STG_B1C_PHASE, staging.b1c_phase);
   write(block + LNT_NCO_STG_B1C_FREQ, staging.b1c_freq);
@@ -633,12 +744,15 @@ void LoopHarness::start(unsigned channel, const lnt::Staging &staging) {
              last_index_);
   }
   if (manual) write(LNT_SEQ_CH_CMD(channel), LNT_CMD_MANUAL);
+  if (before_go) before_go();
   write(block + LNT_NCO_START, LNT_NCO_START_GO);
   if (manual) {
     replay.track_open_loop(channel);
   } else {
     replay.track(channel);
   }
+  const uint32_t status = read(block + LNT_NCO_STATUS);
+  replay.set_generation(channel, (status >> LNT_NCO_STATUS_GEN_SHIFT) & LNT_NCO_STATUS_GEN_MASK);
   replay.at(last_index_ + 1, [channel, staging](lnt::Track &model) {
     model.stage(channel, staging);
     if (model.go(channel) != lnt::StartResult::kScheduled) {
@@ -656,14 +770,55 @@ void LoopHarness::stop(unsigned channel) {
   started[channel] = false;
 }
 
+void LoopHarness::set_nh_phase(unsigned channel, bool valid, unsigned offset) {
+  nh_register_[channel] = (valid ? LNT_DUMP_PHASE_VALID : 0u) | offset;
+  write(LNT_DUMP_NH_PHASE(channel), nh_register_[channel]);
+  replay.at(last_index_ + 1, [channel, valid, offset](lnt::Track &model) {
+    model.set_nh_phase(channel, valid, offset);
+  });
+}
+
 void LoopHarness::set_sec_phase(unsigned channel, bool valid, unsigned offset) {
-  write(LNT_DUMP_SEC_PHASE(channel), (valid ? LNT_DUMP_PHASE_VALID : 0u) | offset);
+  sec_register_[channel] = (valid ? LNT_DUMP_PHASE_VALID : 0u) | offset;
+  write(LNT_DUMP_SEC_PHASE(channel), sec_register_[channel]);
   replay.at(last_index_ + 1, [channel, valid, offset](lnt::Track &model) {
     model.set_sec_phase(channel, valid, offset);
   });
 }
 
 uint32_t LoopHarness::seq_state(unsigned channel) { return read(LNT_SEQ_CH_STATE(channel)); }
+
+void LoopHarness::watch_phases(unsigned channel) {
+  watched_[channel] = true;
+  nh_register_[channel] = read(LNT_DUMP_NH_PHASE(channel));
+  sec_register_[channel] = read(LNT_DUMP_SEC_PHASE(channel));
+}
+
+void LoopHarness::poll_phases() {
+  for (unsigned c = 0; c < kLoopChannels; ++c) {
+    if (!watched_[c]) continue;
+    for (const bool nh : {true, false}) {
+      // A value seen by this read was written after any dump before this sample
+      const uint64_t before = last_index_;
+      const uint32_t value = read(nh ? LNT_DUMP_NH_PHASE(c) : LNT_DUMP_SEC_PHASE(c));
+      uint32_t &known = nh ? nh_register_[c] : sec_register_[c];
+      if (value == known) continue;
+      known = value;
+      phase_writes.push_back(PhaseWrite{c, nh, value, before});
+      const bool valid = (value & LNT_DUMP_PHASE_VALID) != 0;
+      const unsigned offset = value & (nh ? LNT_DUMP_NH_PHASE_OFFSET_MASK : 0x7FFu);
+      note("channel %u: %s phase register reads 0x%08x at sample %" PRIu64, c, nh ? "NH" : "secondary",
+           value, before);
+      replay.at(before + 1, [c, nh, valid, offset](lnt::Track &model) {
+        if (nh) {
+          model.set_nh_phase(c, valid, offset);
+        } else {
+          model.set_sec_phase(c, valid, offset);
+        }
+      });
+    }
+  }
+}
 
 void LoopHarness::setup_dma(const DmaPlan &plan) {
   dma = plan;
@@ -710,6 +865,7 @@ uint32_t LoopHarness::wptr(unsigned ring) { return read(LNT_DMA_WPTR(ring)); }
 
 void LoopHarness::service() {
   last_service_ = tb.cycle;
+  poll_phases();
   {
     for (unsigned r = 0; r < 2; ++r) {
       if (!dma.rings[r].enable || !drain[r]) continue;
@@ -885,6 +1041,101 @@ void LoopHarness::finish(const std::vector<unsigned> &counters_allowed) {
        received.size(), dumps, meas_matched, replay.matched_symbols(), epoch_flags,
        tb.axi.bursts(), tb.axi.max_outstanding(0), tb.axi.max_outstanding(1),
        tb.axi.stalled_cycles());
+}
+
+// Steps shared by the mode and corner tests
+
+DmaPlan split_rings(unsigned max_len) {
+  DmaPlan plan;
+  plan.rings[0] = RingPlan{true, 0x80FFFFFFC8ull, 1400, 0};
+  plan.rings[1] = RingPlan{true, 0x0123450E00ull, 2003, 0};
+  plan.max_len = max_len;
+  plan.cache = 0xB;
+  plan.prot = 2;
+  return plan;
+}
+
+lnt::SatelliteParams random_satellite(lnt::Rng &rng, double cn0, double start_epoch) {
+  lnt::SatelliteParams satellite;
+  satellite.cn0_dbhz = cn0;
+  satellite.doppler_hz = (2.0 * rng.uniform() - 1.0) * 3000.0;
+  satellite.doppler_rate_hz_s = (2.0 * rng.uniform() - 1.0) * 20.0;
+  satellite.start_tick = start_epoch < 0.0 ? rng.uniform() * lnt::kTicksPerFrame
+                                           : start_epoch * lnt::kTicksPerEpoch;
+  satellite.carrier_phase_cycles = rng.uniform();
+  return satellite;
+}
+
+void write_mode_profiles(LoopHarness &h, unsigned mode, unsigned spacing_b1i,
+                         unsigned spacing_b1c, unsigned pullin_log2) {
+  const bool b1i_dll = mode == lnt::kModeB1iLegacy || mode == lnt::kModeB1iBpskLike ||
+                       mode == lnt::kModeJoint;
+  const double gain = b1i_dll ? (32.0 - double(spacing_b1i)) / 32.0
+                              : (32.0 - 3.0 * double(spacing_b1c)) / 48.0;
+  LoopProfile pullin;
+  pullin.pll_hz = 40.0;
+  pullin.pll_second_order = true;
+  pullin.fll_hz = 15.0;
+  pullin.fll_second_order = false;
+  pullin.dll_hz = 5.0;
+  pullin.pullin_log2 = pullin_log2;
+  h.write_profile(kPullinProfile, pullin, gain);
+  LoopProfile lock;
+  lock.pll_hz = 30.0;
+  lock.dll_hz = 2.0;
+  lock.sc_hz = 10.0;
+  h.write_profile(kLockProfile, lock, gain);
+  h.write_profile(kCoherentProfile, lock, gain);
+}
+
+TruthError truth_error(LoopHarness &h, const lnt::MeasRecord &record, unsigned satellite) {
+  const bool legacy = record.mode == lnt::kModeB1iLegacy;
+  const double doppler = h.truth_doppler(satellite, record.index);
+  TruthError e;
+  if (legacy) {
+    const double word = double(int32_t(record.b1i_freq + LNT_LOOP_F_SC_RESET));
+    e.freq_hz = word * lnt::kSampleRate / kTwoTo32 - doppler * 109.0 / 110.0;
+  } else {
+    e.freq_hz = double(int32_t(record.b1c_freq)) * lnt::kSampleRate / kTwoTo32 - doppler;
+  }
+  const double period = legacy ? lnt::kB1iChips : lnt::kB1cTicks;
+  const double truth_ticks = std::fmod(h.truth_ticks(satellite, record.index + 1), period);
+  const double replica_ticks = std::fmod(record.tick + double(record.frac) / kTwoTo32, period);
+  double wrapped = std::fmod(replica_ticks - truth_ticks + 1.5 * period, period) - period / 2;
+  e.code_ticks = wrapped;
+  return e;
+}
+
+uint64_t next_epoch_edge(LoopHarness &h, unsigned satellite, uint64_t index) {
+  const double period = lnt::kTicksPerEpoch;
+  const double start = h.truth_ticks(satellite, index);
+  const double per_sample = h.truth_ticks(satellite, index + 1000) - start;
+  double left = period - std::fmod(start, period);
+  uint64_t n = index + uint64_t(std::max(0.0, left / (per_sample / 1000.0) - 4.0));
+  const double base = std::floor(start / period);
+  while (std::floor(h.truth_ticks(satellite, n) / period) == base) ++n;
+  return n;
+}
+
+unsigned __int128 spec_code_delay(const lnt::MeasRecord &record) {
+  const unsigned __int128 ticks =
+      (unsigned __int128)lnt::kTicksPerEpoch * record.header.epoch + record.tick % lnt::kTicksPerEpoch;
+  return 14 * ((ticks << 32) + record.frac);
+}
+
+unsigned __int128 spec_combined_delay(const lnt::MeasRecord &record) {
+  const __int128 c = __int128(spec_code_delay(record));
+  const uint32_t s = uint32_t(2u * (record.b1c_phase - record.b1i_phase) - 0x80000000u);
+  const __int128 d = c - __int128(s);
+  const __int128 one = __int128(1) << 32;
+  // Arithmetic shift of d + 2^31, a floor for negative values as well
+  __int128 shifted = d + (one >> 1);
+  __int128 w = shifted / one;
+  if (shifted % one != 0 && shifted < 0) --w;
+  const __int128 modulus = __int128(kFrameTs) << 32;
+  __int128 cd = (w * one + __int128(s)) % modulus;
+  if (cd < 0) cd += modulus;
+  return (unsigned __int128)cd;
 }
 
 }  // namespace lnt_tb

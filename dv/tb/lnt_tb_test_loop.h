@@ -31,6 +31,10 @@ struct LoopProfile {
   // K2 = w^2 T0) and a first-order FLL (FLL_K2 = 0)
   bool pll_second_order = false;
   bool fll_second_order = true;
+  // PROF_PULLIN_AVG: code corrections in PULL_IN (1 to 3) and the one-epoch
+  // FLL discriminator in place of e_f
+  unsigned rounds = 1;
+  bool fll_long = false;
 };
 
 // Register value of coefficient K with unit factor U: the largest shift that
@@ -52,6 +56,11 @@ struct SequencerPlan {
   uint32_t pll_lock_thr = 0x4CCD;
   uint32_t code_lock_thr = 0x1A00;
   uint32_t lock_filter = 4;
+  uint32_t sc_lock_thr = 0x4CCD;
+  uint32_t dwell_sc = 50;
+  uint32_t ambig_epochs = 50;
+  uint32_t fallback_dwell = 1000;
+  uint32_t retry_limit = 0x303;
 };
 
 struct RingPlan {
@@ -80,6 +89,7 @@ struct LoopChannel {
   unsigned profile_pullin = 0;
   unsigned profile_lock = 1;
   unsigned profile_coherent = 1;
+  unsigned profile_freq = 0;
 };
 
 // One received record with where it was found
@@ -106,6 +116,11 @@ class Replay {
   // records are matched by epoch, so a dropped record only goes missing
   void track_open_loop(unsigned channel);
   void close(unsigned channel);
+  // Generation of the run the channel is tracked for (NCO_STATUS.GEN after its
+  // GO). Records and model outputs of any other generation are left out, so a
+  // restart can overtake the old run's records and work in flight.
+  void set_generation(unsigned channel, unsigned gen);
+  uint64_t other_generation(unsigned channel) const { return channels_[channel].other_generation; }
 
   void dump_record(const lnt::DumpRecord &record);
   void meas_record(const lnt::MeasRecord &record);
@@ -150,7 +165,10 @@ class Replay {
     std::deque<lnt::Symbol> model_symbols;
     uint64_t matched_dumps = 0;
     uint64_t matched_meas = 0;
+    int gen = -1;
+    uint64_t other_generation = 0;
   };
+  bool other_run(Channel &channel, unsigned gen);
   bool blocked();
   void commit_next(unsigned channel);
   void collect();
@@ -190,9 +208,15 @@ class LoopHarness {
   void start_signal(const std::vector<lnt::SatelliteParams> &satellites, unsigned epoch_min,
                     unsigned epoch_max);
   lnt::Staging truth(unsigned satellite, unsigned mode, uint64_t s0) const;
-  // Staging as a handoff would give it, off the truth by these errors
+  // Staging as a handoff would give it, off the truth by these errors. In
+  // mode 1 the Doppler error applies to the B1I word.
   lnt::Staging handoff(unsigned satellite, unsigned mode, uint64_t s0, double doppler_error_hz,
                        double code_error_ticks) const;
+  // Continues the signal from the next sample with satellite k's parameters
+  // changed by edit (a power or a component switched, say) on the same time
+  // base, so code, carrier and data run on unbroken. The truth keeps the old
+  // parameters for the samples before the change. No Doppler acceleration.
+  void change_satellite(unsigned k, const std::function<void(lnt::SatelliteParams &)> &edit);
   double truth_doppler(unsigned satellite, uint64_t index) const;
   double truth_ticks(unsigned satellite, uint64_t index) const;
   uint64_t last_index() const { return last_index_; }
@@ -200,10 +224,27 @@ class LoopHarness {
   void write_profile(unsigned profile, const LoopProfile &loop, double dll_gain);
   void write_sequencer(const SequencerPlan &plan);
   void configure(unsigned channel, const LoopChannel &setup);
-  void start(unsigned channel, const lnt::Staging &staging);
+  // before_go runs after the staging writes, right before the GO write
+  void start(unsigned channel, const lnt::Staging &staging,
+             const std::function<void()> &before_go = nullptr);
   void stop(unsigned channel);
   void set_sec_phase(unsigned channel, bool valid, unsigned offset);
+  void set_nh_phase(unsigned channel, bool valid, unsigned offset);
   uint32_t seq_state(unsigned channel);
+
+  // The sequencer writes the phase registers itself (bit sync). A watched
+  // channel's registers are read at each service, and a change is handed to
+  // the replay, which applies it at the channel's next dump as for a host
+  // write. The poll must come before that dump, so integrations must be
+  // longer than a service interval.
+  void watch_phases(unsigned channel);
+  struct PhaseWrite {
+    unsigned channel = 0;
+    bool nh = false;
+    uint32_t value = 0;
+    uint64_t index = 0;
+  };
+  std::vector<PhaseWrite> phase_writes;
 
   // DMA and measurements
   void setup_dma(const DmaPlan &plan);
@@ -248,16 +289,65 @@ class LoopHarness {
  private:
   void on_sample(const Delivered &delivered);
   void find_offset();
+  void poll_phases();
   void dispatch(const RingRecord &record);
 
   std::vector<lnt::Satellite> satellites_;
+  // Signal before each change_satellite, valid for indices below until
+  struct Segment {
+    int64_t offset = 0;
+    uint64_t until = 0;
+    std::vector<lnt::Satellite> satellites;
+  };
+  std::vector<Segment> past_;
+  const lnt::Satellite &truth_at(unsigned satellite, uint64_t index, uint64_t &n) const;
   std::deque<std::pair<uint8_t, uint8_t>> recent_;
   uint64_t last_index_ = 0;
   size_t signal_log_start_ = 0;
   bool offset_known_ = false;
   std::array<lnt::RingReader, 2> readers_;
   Cycle last_service_ = 0;
+  std::array<bool, kLoopChannels> watched_{};
+  std::array<uint32_t, kLoopChannels> nh_register_{};
+  std::array<uint32_t, kLoopChannels> sec_register_{};
 };
+
+// Steps shared by the mode and corner tests
+
+// Ring 0 starts 56 bytes below a 4 KB boundary of the 40-bit space, and ring
+// 1 has a size no record length divides, so records split at its end
+DmaPlan split_rings(unsigned max_len);
+
+// A satellite with a random Doppler of up to 3 kHz and a rate of up to
+// 20 Hz/s, starting at start_epoch of the frame (or a random one for -1)
+lnt::SatelliteParams random_satellite(lnt::Rng &rng, double cn0, double start_epoch);
+
+// Profiles from the firmware formulas. Pull-in closes a 40 Hz second-order
+// PLL next to a 15 Hz first-order FLL with a 5 Hz DLL. Lock and coherent run
+// a 30 Hz third-order PLL, a 2 Hz DLL and a 10 Hz subcarrier loop. The DLL
+// gain follows the mode's DLL code.
+constexpr unsigned kPullinProfile = 0;
+constexpr unsigned kLockProfile = 1;
+constexpr unsigned kCoherentProfile = 2;
+void write_mode_profiles(LoopHarness &h, unsigned mode, unsigned spacing_b1i,
+                         unsigned spacing_b1c, unsigned pullin_log2);
+
+// Replica minus signal, from a measurement record and the truth
+struct TruthError {
+  double freq_hz = 0.0;  // controlled carrier word against the signal's Doppler
+  double code_ticks = 0.0;
+};
+TruthError truth_error(LoopHarness &h, const lnt::MeasRecord &record, unsigned satellite);
+
+// First sample from index on at which the signal's code crosses an epoch
+// boundary, which is where a channel on the truth's words dumps
+uint64_t next_epoch_edge(LoopHarness &h, unsigned satellite, uint64_t index);
+
+// Combined delay of the specification from the latched fields of a record,
+// in 2^-32 T_s, and the frame of 515,592,000 T_s
+constexpr uint64_t kFrameTs = 515592000ull;
+unsigned __int128 spec_combined_delay(const lnt::MeasRecord &record);
+unsigned __int128 spec_code_delay(const lnt::MeasRecord &record);
 
 }  // namespace lnt_tb
 

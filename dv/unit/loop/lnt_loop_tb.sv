@@ -1,7 +1,8 @@
 // Unit testbench of the loop path: lnt_disc, lnt_chan_seq and lnt_loop around the C++ bench
 module lnt_loop_tb #(
-    // run only the pull-in trials at the requirement's 40 dB-Hz
-    parameter bit TARGET_ONLY = 1'b0
+    // 0 the loop checks, 1 pull-in trials at 40 dB-Hz, 2 range jitter and
+    // subcarrier chip (target 3), 3 pull-in to coherent lock (target 4)
+    parameter int unsigned SCENARIO = 0
 );
   timeunit 1ps; timeprecision 1ps;
 
@@ -52,12 +53,15 @@ module lnt_loop_tb #(
   localparam int unsigned F_REQ_E_FLL = 21;
   localparam int unsigned F_REQ_DLL = 22;
   localparam int unsigned F_REQ_E_SC = 23;
+  localparam int unsigned F_DELAY_RESID = 36;
+  localparam int unsigned F_E_FLL_LONG = 37;
+  localparam int unsigned F_FREQ_PULL = 38;
 
   // Bench in C++
   import "DPI-C" function int lt_start(
     input longint unsigned seed,
     input bit verbose,
-    input bit target_only
+    input int unsigned scenario
   );
   import "DPI-C" function int lt_cycle(
     input bit rst_n,
@@ -141,6 +145,8 @@ module lnt_loop_tb #(
   lnt_reg_if disc_bus ();
   lnt_reg_if loop_bus ();
   lnt_reg_if seq_bus ();
+  lnt_search_if search ();
+  lnt_handoff_if handoff ();
 
   lnt_disc u_disc (
       .clk_core  (clk_core),
@@ -163,7 +169,11 @@ module lnt_loop_tb #(
       .phase     (phase),
       .cfg       (cfg),
       .reg_bus   (seq_bus),
-      .events    (events)
+      .events    (events),
+      .search     (search),
+      .handoff    (handoff),
+      .loop_params(shadow),
+      .start      (start)
   );
 
   lnt_loop u_loop (
@@ -228,6 +238,15 @@ module lnt_loop_tb #(
   assign start.sec_ok = '1;
   assign cfg.gap = 1'b0;
 
+  // No acquisition engine and no NCO start port: requests stay pending
+  assign search.take = '0;
+  assign search.res_valid = 1'b0;
+  assign search.res = '0;
+  assign search.step_ok = 1'b1;
+  assign handoff.ready = 1'b0;
+  assign handoff.refused = 1'b0;
+  assign handoff.index = '0;
+
   // Start
   longint unsigned seed;
   int watchdog_limit;
@@ -238,7 +257,7 @@ module lnt_loop_tb #(
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
-    watchdog_limit = lt_start(seed, $test$plusargs("verbose"), TARGET_ONLY);
+    watchdog_limit = lt_start(seed, $test$plusargs("verbose"), SCENARIO);
     started = 1'b1;
   end
 
@@ -315,6 +334,7 @@ module lnt_loop_tb #(
     f.next_b1c_freq = FREQ_W'(lt_intg_field(F_NEXT_B1C));
     f.next_b1i_freq = FREQ_W'(lt_intg_field(F_NEXT_B1I));
     f.next_epochs = EPOCHS_W'(lt_intg_field(F_NEXT_EPOCHS));
+    f.delay_resid = 32'(lt_intg_field(F_DELAY_RESID));
     return f;
   endfunction
 
@@ -370,6 +390,7 @@ module lnt_loop_tb #(
     lt_record_field(F_NEXT_B1C, longint'(f.next_b1c_freq));
     lt_record_field(F_NEXT_B1I, longint'(f.next_b1i_freq));
     lt_record_field(F_NEXT_EPOCHS, longint'(f.next_epochs));
+    lt_record_field(F_DELAY_RESID, longint'(f.delay_resid));
   endfunction
 
   function automatic void report_disc(disc_t d);
@@ -385,6 +406,7 @@ module lnt_loop_tb #(
     lt_record_field(F_FOUR_QUADRANT, longint'(d.pll_four_quadrant));
     lt_record_field(F_E_PLL, longint'(d.e_pll));
     lt_record_field(F_E_FLL, longint'(d.e_fll));
+    lt_record_field(F_E_FLL_LONG, longint'(d.e_fll_long));
     lt_record_field(F_DLL, longint'(d.dll));
     lt_record_field(F_E_SC_COHERENT, longint'(d.e_sc_coherent));
     lt_record_field(F_E_SC_NONCOHERENT, longint'(d.e_sc_noncoherent));
@@ -414,6 +436,8 @@ module lnt_loop_tb #(
     lt_record_field(F_REQ_E_FLL, longint'(r.e_fll));
     lt_record_field(F_REQ_DLL, longint'(r.dll));
     lt_record_field(F_REQ_E_SC, longint'(r.e_sc));
+    lt_record_field(F_E_FLL_LONG, longint'(r.e_fll_long));
+    lt_record_field(F_FREQ_PULL, longint'(r.freq_pull));
     lt_loop_req_done();
   endfunction
 
@@ -447,6 +471,7 @@ module lnt_loop_tb #(
       chan.profile_pullin = profiles[2:0];
       chan.profile_lock = profiles[6:4];
       chan.profile_coherent = profiles[10:8];
+      chan.profile_freq = profiles[14:12];
       cfg.chan[c] <= chan;
     end
     ctrl = lt_globals(nh_code);
@@ -616,10 +641,13 @@ module lnt_loop_tb #(
         load_channels();
       end
 
-      check_bench_errors();
+      // The target runs measure every figure first and fail at the end
+      if (SCENARIO < 2) begin
+        check_bench_errors();
+      end
       if (finished != 0) begin
         if (lt_finish() != 0 && errors_seen == 0) begin
-          $error("lnt_loop_tb: %s failed", TARGET_ONLY ? "pullin_unit" : "loop_unit");
+          $error("lnt_loop_tb: scenario %0d failed", SCENARIO);
         end
         $finish;
       end

@@ -16,6 +16,8 @@ rtl/lnt_chanctl_if.sv
 rtl/lnt_chstat_if.sv
 rtl/lnt_phase_wr_if.sv
 rtl/lnt_phase_if.sv
+rtl/lnt_search_if.sv
+rtl/lnt_handoff_if.sv
 rtl/lnt_ram_1r1w.sv
 rtl/lnt_corr_fifo.sv
 rtl/lnt_disc_regs.sv
@@ -24,10 +26,14 @@ rtl/lnt_disc_add.sv
 rtl/lnt_disc_power.sv
 rtl/lnt_disc_log.sv
 rtl/lnt_disc_lock.sv
+rtl/lnt_dump_fll.sv
+rtl/lnt_disc_fll.sv
 rtl/lnt_disc.sv
 rtl/lnt_chan_seq_regs.sv
 rtl/lnt_chan_seq_pipe.sv
 rtl/lnt_chan_seq_ctrl.sv
+rtl/lnt_chan_seq_handoff.sv
+rtl/lnt_chan_seq_launch.sv
 rtl/lnt_chan_seq.sv
 rtl/lnt_loop_regs.sv
 rtl/lnt_loop_rom.sv

@@ -76,8 +76,14 @@ enum Field : unsigned {
   kFReqEFll = 21,
   kFReqDll = 22,
   kFReqESc = 23,
-  kFieldCount = 36
+  kFDelayResid = 36,
+  kFEFllLong = 37,
+  kFFreqPull = 38,
+  kFieldCount = 39
 };
+
+// Scenarios of the bench, in the numbering of lnt_loop_tb.sv
+enum Scenario : unsigned { kScenarioLoop = 0, kScenarioPullIn = 1, kScenarioTarget3 = 2, kScenarioTarget4 = 3 };
 
 // Shadow fields of shadow_wr_t
 enum ShadowField : unsigned {
@@ -100,18 +106,37 @@ constexpr uint64_t kThroughputLimit = 10000;
 // ends on the cycle watchdog long before any wall-clock limit.
 constexpr uint64_t kWatchdogBase = 2000000;
 constexpr uint64_t kWatchdogPerTrial = 60000;
+constexpr uint64_t kWatchdogPerEpoch = 400;
+unsigned scenario = kScenarioLoop;
 unsigned pull_in_trial_count();
 uint64_t watchdog_cycles();
 
-// Pull-in trials: R21 target as the lock part of the present states reach it.
-// At least 95% of the trials must declare PLL lock within 400 epochs.
+// Pull-in trials of target 4: from 500 Hz and half a tick at 40 dB-Hz, coherent
+// lock within 400 epochs in at least 95% of 200 trials. Coherent lock is
+// COHERENT in mode 5 and PLL lock declared in mode 3. pullin_unit runs 50
+// trials of mode 3, and loop_unit runs them at 60 dB-Hz to check the loop itself.
 constexpr unsigned kPullInTrials = 50;
-// 60 dB-Hz checks the loop itself, in loop_unit. 40 dB-Hz is the requirement,
-// run alone as pullin_unit.
+constexpr unsigned kTargetTrials = 200;
 constexpr double kPullInLoopCn0 = 60.0;
 constexpr double kPullInTargetCn0 = 40.0;
 constexpr unsigned kLockEpochLimit = 400;
 constexpr double kLockRateRequired = 0.95;
+
+// Frequency-pull phase and pull-in length of the recommended setting
+constexpr unsigned kDwellFll = 50;
+constexpr unsigned kDwellPullIn = 140;
+
+// Target 3: range jitter within 10% of the floating-point loops' on the same
+// noise, and the right subcarrier chip in 99.9% of 10,000 epochs at 45 dB-Hz
+constexpr double kJitterRatioLimit = 1.10;
+constexpr double kRightChipRequired = 0.999;
+constexpr unsigned kRightChipEpochs = 10000;
+constexpr double kRightChipCn0 = 45.0;
+// Epochs of COHERENT left out before the range error is measured, and the
+// epochs measured per row
+constexpr unsigned kCoherentSettle = 200;
+constexpr unsigned kJitterEpochs = 3000;
+constexpr double kMetresPerTs = 299792458.0 / (2.0 * lnt::kFSc);
 
 class Task {
  public:
@@ -224,6 +249,13 @@ struct Channel {
   unsigned step_requests = 0;
   unsigned step_commits = 0;
   bool allow_step = false;
+  // Floating-point twin on the same noise, driven by the design's sequencer
+  bool twin_on = false;
+  ModelNco twin_nco;
+  std::unique_ptr<CorrelatorGenerator> twin_generator;
+  lnt::DiscReference twin_disc;
+  lnt::FloatLoop twin_loop;
+  std::deque<Presented> twin_presented;
 };
 
 struct PhaseWrite {
@@ -249,7 +281,6 @@ Bench *bench = nullptr;
 struct Bench {
   lnt::Rng rng;
   bool verbose = false;
-  bool target_only = false;
   uint64_t now = 0;
   uint64_t errors = 0;
   uint64_t checks = 0;
@@ -281,6 +312,7 @@ struct Bench {
   uint64_t disc_mismatches = 0;
   uint64_t commits_checked = 0;
   uint64_t requests_checked = 0;
+  std::vector<std::string> figures_missed;
 
   // Host access in progress
   Access *access = nullptr;
@@ -317,6 +349,23 @@ struct Bench {
     std::vprintf(format, args);
     std::printf("\n");
     va_end(args);
+  }
+
+  // A figure against its target, reported at the end so that every figure of
+  // the run is measured before the simulator stops on the first error
+  void check_figure(bool condition, const char *format, ...) __attribute__((format(printf, 3, 4))) {
+    ++checks;
+    if (condition) return;
+    char text[512];
+    va_list args;
+    va_start(args, format);
+    std::vsnprintf(text, sizeof text, format, args);
+    va_end(args);
+    figures_missed.push_back(text);
+  }
+  void report_figures() {
+    for (const std::string &text : figures_missed) fail("%s", text.c_str());
+    figures_missed.clear();
   }
 
   void tick(unsigned cycles = 1) {
@@ -461,6 +510,7 @@ struct Bench {
     d.four_quadrant = record[kFFourQuadrant] != 0;
     d.e_pll = int32_t(record[kFEPll]);
     d.e_fll = int32_t(record[kFEFll]);
+    d.e_fll_long = int32_t(record[kFEFllLong]);
     d.dll = int32_t(record[kFDll]);
     d.e_sc_coherent = int32_t(record[kFEScCoherent]);
     d.e_sc_noncoherent = int32_t(record[kFEScNoncoherent]);
@@ -526,6 +576,8 @@ struct Bench {
     r.e_fll = int32_t(record[kFReqEFll]);
     r.dll = int32_t(record[kFReqDll]);
     r.e_sc = int32_t(record[kFReqESc]);
+    r.e_fll_long = int32_t(record[kFEFllLong]);
+    r.freq_pull = record[kFFreqPull] != 0;
     if (r.channel >= kChannels) {
       fail("loop request of channel %u", r.channel);
       return;
@@ -542,14 +594,18 @@ struct Bench {
             "N %u mode %u", r.channel, r.gen, r.epoch, r.epochs, r.mode, x.gen, x.epoch, x.epochs, x.mode);
       check(same_force(r.force, x.force), "channel %u loop request force words differ from the record",
             r.channel);
-      check(r.e_pll == x.e_pll && r.e_fll == x.e_fll && r.dll == x.dll,
+      check(r.e_pll == x.e_pll && r.e_fll == x.e_fll && r.e_fll_long == x.e_fll_long && r.dll == x.dll,
             "channel %u loop request errors differ from the discriminators", r.channel);
       check(r.state == x.state, "channel %u epoch %u: loop request state %s, expected %s", r.channel, r.epoch,
             lnt::state_name(r.state), lnt::state_name(x.state));
       check(r.commit == x.commit, "channel %u epoch %u state %s: commit %d, expected %d", r.channel, r.epoch,
             lnt::state_name(x.state), r.commit, x.commit);
-      check(!r.sc_closed, "channel %u: subcarrier branch closed in state %s", r.channel,
-            lnt::state_name(r.state));
+      check(r.freq_pull == x.freq_pull, "channel %u epoch %u state %s: freq_pull %d, expected %d", r.channel,
+            r.epoch, lnt::state_name(x.state), r.freq_pull, x.freq_pull);
+      check(r.sc_closed == x.sc_closed, "channel %u epoch %u: subcarrier branch %s in state %s", r.channel,
+            r.epoch, r.sc_closed ? "closed" : "open", lnt::state_name(r.state));
+      check(!x.sc_closed || r.e_sc == x.e_sc, "channel %u epoch %u state %s: e_sc %d, expected %d", r.channel,
+            r.epoch, lnt::state_name(r.state), r.e_sc, x.e_sc);
       if (r.step_b1c) {
         ++ch.step_requests;
         check(ch.allow_step, "channel %u epoch %u: B1C step requested with no pilot check running",
@@ -560,11 +616,15 @@ struct Bench {
     ch.last_request = r;
     ch.epochs += r.epochs;
     if (verbose) {
-      note("ch %u epoch %5u N %2u %-8s commit %d step %d cn0 %6.2f pll %6.3f e_pll %+.4f e_fll %+.4f dll %+.4f",
+      note("ch %u epoch %5u N %2u %-8s commit %d step %d cn0 %6.2f pll %6.3f sc %6.3f e_pll %+.4f e_fll %+.4f "
+           "e_fl %+.4f dll %+.4f r %+.3f",
            r.channel, r.epoch, r.epochs, lnt::state_name(r.state), r.commit, r.step_b1c, ch.last_disc.cn0 / 256.0,
-           ch.last_disc.pll_metric / 32768.0, r.e_pll / lnt::kAngleScale, r.e_fll / lnt::kAngleScale,
-           r.dll / lnt::kRatioScale);
+           ch.last_disc.pll_metric / 32768.0, ch.last_disc.sc_metric / 32768.0, r.e_pll / lnt::kAngleScale,
+           r.e_fll / lnt::kAngleScale, r.e_fll_long / lnt::kAngleScale, r.dll / lnt::kRatioScale,
+           r.force.delay_resid / lnt::kAngleScale);
     }
+
+    if (ch.twin_on) twin_update(ch, r);
 
     LoopCommit c;
     switch (loop_ref.update(r, profiles, constants, c)) {
@@ -687,13 +747,15 @@ struct Bench {
     w.next_b1c_freq = uint32_t(f[kFNextB1c]);
     w.next_b1i_freq = uint32_t(f[kFNextB1i]);
     w.next_epochs = unsigned(f[kFNextEpochs]);
+    w.delay_resid = int32_t(f[kFDelayResid]);
     return w;
   }
   static bool same_force(const lnt::ForceWords &a, const lnt::ForceWords &b) {
     return a.b1c_freq == b.b1c_freq && a.b1i_freq == b.b1i_freq && a.code_freq == b.code_freq &&
            a.slew_rate == b.slew_rate && a.slew_count == b.slew_count && a.step_b1c == b.step_b1c &&
            a.step_b1i == b.step_b1i && a.next_b1c_freq == b.next_b1c_freq &&
-           a.next_b1i_freq == b.next_b1i_freq && a.next_epochs == b.next_epochs;
+           a.next_b1i_freq == b.next_b1i_freq && a.next_epochs == b.next_epochs &&
+           a.delay_resid == b.delay_resid;
   }
 
   int64_t intg_field(unsigned field) const {
@@ -716,6 +778,7 @@ struct Bench {
       case kFNextB1c: return r.force.next_b1c_freq;
       case kFNextB1i: return r.force.next_b1i_freq;
       case kFNextEpochs: return r.force.next_epochs;
+      case kFDelayResid: return r.force.delay_resid;
       case kFFllCross: return r.fll_cross;
       case kFFllDot: return r.fll_dot;
       default:
@@ -747,7 +810,7 @@ struct Bench {
       write(LNT_PROF_DLL_K2(p), x.dll_k2.reg());
       write(LNT_PROF_SC_K1(p), x.sc_k1.reg());
       write(LNT_PROF_SC_K2(p), x.sc_k2.reg());
-      write(LNT_PROF_PULLIN_AVG(p), x.pullin_log2);
+      write(LNT_PROF_PULLIN_AVG(p), x.pullin_reg());
     }
   }
 
@@ -770,7 +833,8 @@ struct Bench {
   }
 
   // A GO as lnt_nco runs it: generation, starting, the loop's start handshake, running at S0
-  bool start_channel(unsigned c, const lnt::NcoStart &staged, const lnt::SignalTruth &truth) {
+  bool start_channel(unsigned c, const lnt::NcoStart &staged, const lnt::SignalTruth &truth,
+                     bool twin = false) {
     Channel &ch = channels[c];
     drain(c);
     ch.gen = (ch.gen + 1) & 0xFFu;
@@ -805,6 +869,16 @@ struct Bench {
     ch.nco.start(s, ch.gen);
     ch.generator = std::make_unique<CorrelatorGenerator>(truth);
     ch.generator->start(ch.nco, ch.config.spacing_b1i, ch.config.spacing_b1c);
+    ch.twin_on = twin;
+    ch.twin_presented.clear();
+    if (twin) {
+      ch.twin_nco.set_phase_registers(ch.phases);
+      ch.twin_nco.start(s, ch.gen);
+      ch.twin_generator = std::make_unique<CorrelatorGenerator>(truth);
+      ch.twin_generator->start(ch.twin_nco, ch.config.spacing_b1i, ch.config.spacing_b1c);
+      ch.twin_disc.reset();
+      ch.twin_loop.start(ch.config.mode, staged.b1c_freq, staged.b1i_freq, staged.code_freq, ch.config);
+    }
     ch.run = 2;
     ch.epochs = 0;
     ch.lock_epoch = -1;
@@ -827,6 +901,36 @@ struct Bench {
     Presented p;
     p.intg = ch.generator->integrate(ch.nco, c, single_epoch);
     offer(p.intg);
+    if (ch.twin_on) {
+      ch.twin_nco.set_phase_registers(ch.phases);
+      ch.twin_nco.set_levels(single_epoch, pilot_confirmed);
+      ch.twin_nco.set_epochs(ch.config.epochs);
+      Presented t;
+      t.intg = ch.twin_generator->integrate(ch.twin_nco, c, single_epoch);
+      t.single_epoch = single_epoch;
+      t.pilot_confirmed = pilot_confirmed;
+      ch.twin_presented.push_back(t);
+    }
+  }
+
+  // The floating-point twin takes the design's sequencer decisions for the
+  // integration at the same place, with its own errors and words
+  void twin_update(Channel &ch, const LoopRequest &design) {
+    if (ch.twin_presented.empty()) {
+      fail("channel %u: loop request with no integration of the floating-point twin", design.channel);
+      return;
+    }
+    const Presented t = ch.twin_presented.front();
+    ch.twin_presented.pop_front();
+    if (t.intg.epoch != design.epoch || t.intg.epochs != design.epochs) {
+      fail("channel %u: floating-point twin integration epoch %u N %u beside the design's epoch %u N %u",
+           design.channel, t.intg.epoch, t.intg.epochs, design.epoch, design.epochs);
+    }
+    const lnt::DiscExpect x = ch.twin_disc.compute(t.intg, t.single_epoch, t.pilot_confirmed, disc_settings);
+    LoopRequest r = design;
+    r.force = t.intg.force;
+    LoopCommit c;
+    if (ch.twin_loop.update(r, x, bandwidths, constants, c)) ch.twin_nco.commit(c, int(r.epoch));
   }
 
   void offer(const IntgRecord &r) {
@@ -887,54 +991,103 @@ struct Bench {
     tick(kStopWindow);
   }
 
-  // Test profiles designed with the firmware formulas. Profiles 0 and 1 serve
-  // the pull-in trials. Profiles 2 to 5 serve the functional runs with a
-  // second-order PLL, and 6 and 7 hold random coefficients for the words check.
+  // Test profiles designed with the firmware formulas
+  //
+  // Every scenario has the recommended pull-in structure: a FREQ profile with a
+  // 20 Hz FLL on e_f, a PULLIN profile with a 40 Hz second-order PLL beside a
+  // 20 Hz FLL on e_fl and two code corrections, and a LOCK profile with a 30 Hz
+  // third-order PLL and a 2 Hz FLL on e_fl. Profiles 0 to 2 are those of the
+  // pilot DLL, 4 to 6 of the B1I DLL. loop_unit keeps second-order 20 Hz lock
+  // profiles in 3 and 5 for its runs of up to 20 ms, and random coefficients in
+  // 7. The target scenarios put a mode 5 COHERENT profile in 7 and leave 3 unused.
   void design_profiles() {
-    // The PLL must already be locked when PULL_IN ends, because PLL_LOCKED has
-    // to hold from within SEQ_LOSS_COUNT epochs of PLL_LOCK and the smoothed
-    // metric carries the pull-in history. So the pull-in profile closes a wide
-    // second-order PLL next to a first-order FLL. The PLL's proportional gain
-    // must exceed the FLL's, or the FLL damps the phase correction to a crawl.
+    lnt::LoopBandwidths freq;
+    freq.fll_hz = 20.0;
+    freq.fll_second_order = false;
+    freq.dll_hz = 5.0;
     lnt::LoopBandwidths pull;
-    pull.fll_hz = 15.0;
-    pull.fll_second_order = false;
     pull.pll_hz = 40.0;
     pull.pll_second_order = true;
+    pull.fll_hz = 20.0;
+    pull.fll_second_order = false;
+    pull.fll_long = true;
     pull.dll_hz = 5.0;
     pull.pullin_log2 = 4;
+    pull.rounds = 2;
     lnt::LoopBandwidths lock;
     lock.pll_hz = 30.0;
+    lock.fll_hz = 2.0;
+    lock.fll_second_order = false;
+    lock.fll_long = true;
     lock.dll_hz = 2.0;
-    lnt::LoopBandwidths quick_pull = pull;
-    quick_pull.fll_hz = 2.0;
-    quick_pull.pll_hz = 20.0;
-    quick_pull.pll_second_order = true;
-    lnt::LoopBandwidths quick_lock = lock;
+    lock.sc_hz = 20.0;
+    lnt::LoopBandwidths quick_lock;
     quick_lock.pll_hz = 20.0;
     quick_lock.pll_second_order = true;
+    quick_lock.dll_hz = 2.0;
+    quick_lock.sc_hz = 10.0;
+    // The coherent profile keeps B T at 0.2 for 20 ms integrations
+    lnt::LoopBandwidths coherent;
+    coherent.pll_hz = 10.0;
+    coherent.dll_hz = 1.0;
+    coherent.sc_hz = 5.0;
 
-    bandwidths = {pull, lock, quick_pull, quick_lock, quick_pull, quick_lock, lock, lock};
-    profiles[0] = lnt::design_profile(pull, lnt::dll_gain_pilot(4));
-    profiles[1] = lnt::design_profile(lock, lnt::dll_gain_pilot(4));
-    profiles[2] = lnt::design_profile(quick_pull, lnt::dll_gain_pilot(4));
-    profiles[3] = lnt::design_profile(quick_lock, lnt::dll_gain_pilot(4));
-    profiles[4] = lnt::design_profile(quick_pull, lnt::dll_gain_b1i(8));
-    profiles[5] = lnt::design_profile(quick_lock, lnt::dll_gain_b1i(8));
-    for (unsigned p = 6; p < lnt::kProfiles; ++p) {
-      lnt::LoopBandwidths r;
-      r.pll_hz = 1.0 + 39.0 * rng.uniform();
-      r.fll_hz = 1.0 + 19.0 * rng.uniform();
-      r.dll_hz = 0.05 + 4.95 * rng.uniform();
-      r.sc_hz = 0.5 + 4.5 * rng.uniform();
-      r.pullin_log2 = unsigned(rng.below(8));
-      profiles[p] = lnt::design_profile(r, lnt::dll_gain_pilot(4));
-      bandwidths[p] = r;
+    // Target 3 starts next to the truth and measures tracking down to 30 dB-Hz,
+    // so its channel pulls in on narrow loops without a frequency-pull phase
+    lnt::LoopBandwidths track_pull;
+    track_pull.pll_hz = 15.0;
+    track_pull.pll_second_order = true;
+    track_pull.dll_hz = 2.0;
+    track_pull.pullin_log2 = 7;
+    track_pull.rounds = 1;
+    lnt::LoopBandwidths track_lock;
+    track_lock.pll_hz = 15.0;
+    track_lock.dll_hz = 1.0;
+    track_lock.sc_hz = 5.0;
+
+    const double pilot = lnt::dll_gain_pilot(4);
+    const double b1i = lnt::dll_gain_b1i(8);
+    const bool loop = scenario == kScenarioLoop;
+    bandwidths = {pull, lock, freq, quick_lock, pull, loop ? quick_lock : lock, freq, coherent};
+    if (scenario == kScenarioTarget3) {
+      bandwidths[4] = track_pull;
+      bandwidths[5] = track_lock;
     }
+    const double gains[lnt::kProfiles] = {pilot, pilot, pilot, pilot, b1i, b1i, b1i, b1i};
+    for (unsigned p = 0; p < lnt::kProfiles; ++p) profiles[p] = lnt::design_profile(bandwidths[p], gains[p]);
+    if (loop) randomize_profile(7);
   }
 
-  static uint32_t profile_word(unsigned pullin, unsigned lock, unsigned coherent) {
-    return pullin | (lock << 4) | (coherent << 8);
+  void randomize_profile(unsigned p) {
+    lnt::LoopBandwidths r;
+    r.pll_hz = 1.0 + 39.0 * rng.uniform();
+    r.fll_hz = 1.0 + 19.0 * rng.uniform();
+    r.dll_hz = 0.05 + 4.95 * rng.uniform();
+    r.sc_hz = 0.5 + 4.5 * rng.uniform();
+    r.pullin_log2 = unsigned(rng.below(8));
+    r.fll_long = rng.below(2) != 0;
+    r.rounds = 1 + unsigned(rng.below(3));
+    profiles[p] = lnt::design_profile(r, lnt::dll_gain_pilot(4));
+    bandwidths[p] = r;
+  }
+
+  // Sequencer settings: thresholds, the pull-in dwell and the frequency-pull phase
+  void set_seq_settings(unsigned dwell_fll, unsigned dwell_pullin, int32_t pll_thr, int32_t sc_thr,
+                        uint32_t code_thr) {
+    write(LNT_SEQ_DWELL_FLL, dwell_fll);
+    seq_settings.dwell_fll = dwell_fll;
+    write(LNT_SEQ_DWELL_PULLIN, dwell_pullin);
+    seq_settings.dwell_pullin = dwell_pullin;
+    write(LNT_SEQ_PLL_LOCK_THR, uint32_t(pll_thr) & 0xFFFFu);
+    seq_settings.pll_thr = pll_thr;
+    write(LNT_SEQ_SC_LOCK_THR, uint32_t(sc_thr) & 0xFFFFu);
+    seq_settings.sc_thr = sc_thr;
+    write(LNT_SEQ_CODE_LOCK_THR, code_thr);
+    seq_settings.code_thr = code_thr;
+  }
+
+  static uint32_t profile_word(unsigned pullin, unsigned lock, unsigned coherent, unsigned freq) {
+    return pullin | (lock << 4) | (coherent << 8) | (freq << 12);
   }
 
   // Staged context of a handoff with the given errors against the truth
@@ -968,8 +1121,10 @@ struct Bench {
   void test_modes();
   void test_sequencer();
   void test_pull_in();
-  void pull_in_trials(double cn0);
-  void scenario();
+  void pull_in_trials(unsigned mode, double cn0, unsigned trials);
+  void range_run(double cn0, unsigned epochs_per_intg, unsigned measure_epochs, struct JitterResult &result);
+  void test_range();
+  void scenario_run();
   unsigned finish_report();
   const char *test_name() const;
 };
@@ -989,8 +1144,14 @@ void Bench::test_registers() {
   for (unsigned p = 0; p < lnt::kProfiles; ++p) {
     expect_read(LNT_PROF_PLL_K1(p), 0, "PROF_PLL_K1");
     expect_read(LNT_PROF_SC_K2(p), 0, "PROF_SC_K2");
-    expect_read(LNT_PROF_PULLIN_AVG(p), LNT_PROF_PULLIN_AVG_RESET, "PROF_PULLIN_AVG");
+    expect_read(LNT_PROF_PULLIN_AVG(p), 0x00001004u, "PROF_PULLIN_AVG");
   }
+  // ROUNDS of 0 is refused, and FLL_LONG and ROUNDS read back
+  expect_refused(true, LNT_PROF_PULLIN_AVG(2), 0x00000104u, "PROF_PULLIN_AVG with ROUNDS 0");
+  expect_read(LNT_PROF_PULLIN_AVG(2), 0x00001004u, "PROF_PULLIN_AVG after the refusal");
+  write(LNT_PROF_PULLIN_AVG(2), 0xFFFFFFFFu);
+  expect_read(LNT_PROF_PULLIN_AVG(2), 0x00003107u, "PROF_PULLIN_AVG undefined bits");
+  write(LNT_PROF_PULLIN_AVG(2), 0x00001004u);
   write(LNT_PROF_DLL_K2(5), 0xFFFFFFFFu);
   expect_read(LNT_PROF_DLL_K2(5), 0xFFFFFF3Fu, "PROF_DLL_K2 undefined bits");
   write(LNT_PROF_DLL_K2(5), 0);
@@ -1009,6 +1170,10 @@ void Bench::test_registers() {
   expect_read(LNT_SEQ_FALLBACK_DWELL, 1000, "SEQ_FALLBACK_DWELL");
   expect_read(LNT_SEQ_RETRY_LIMIT, 0x303u, "SEQ_RETRY_LIMIT");
   expect_read(LNT_SEQ_LOSS_COUNT, 20, "SEQ_LOSS_COUNT");
+  expect_read(LNT_SEQ_DWELL_FLL, 0, "SEQ_DWELL_FLL");
+  write(LNT_SEQ_DWELL_FLL, 0xFFFFu);
+  expect_read(LNT_SEQ_DWELL_FLL, 0xFFFFu, "SEQ_DWELL_FLL of 65,535");
+  write(LNT_SEQ_DWELL_FLL, 0);
   expect_refused(true, LNT_SEQ_DWELL_PULLIN, 0, "SEQ_DWELL_PULLIN of 0");
   expect_refused(true, LNT_SEQ_LOSS_COUNT, 0, "SEQ_LOSS_COUNT of 0");
   expect_refused(true, LNT_SEQ_RETRY_LIMIT, 0x003u, "SEQ_RETRY_LIMIT with ACQ 0");
@@ -1030,7 +1195,7 @@ void Bench::test_discriminators() {
   note("discriminators");
   const unsigned c = 20;
   const uint64_t mismatches_before = disc_mismatches;
-  configure(c, lnt::kModeB1cPilot, 1, profile_word(2, 3, 3));
+  configure(c, lnt::kModeB1cPilot, 1, profile_word(0, 3, 3, 2));
   command(c, lnt::kCmdManual);
   lnt::SignalTruth quiet;
   start_channel(c, handoff(lnt::kModeB1cPilot, 0.0, 0.0, 0, 0), quiet);
@@ -1102,7 +1267,7 @@ void Bench::test_discriminators() {
 void Bench::test_throughput() {
   note("throughput");
   for (unsigned c = 0; c < kChannels; ++c) {
-    configure(c, lnt::kModeB1cPilot, 1, profile_word(6, 7, 7));
+    configure(c, lnt::kModeB1cPilot, 1, profile_word(7, 7, 7, 7));
     lnt::SignalTruth t;
     t.cn0_dbhz = 45.0;
     t.doppler_hz = 4000.0 * rng.uniform() - 2000.0;
@@ -1146,7 +1311,7 @@ void Bench::test_modes() {
     const unsigned c = 3 + k.mode;
     note("mode %u closed loop on channel %u, N = %u", k.mode, c, k.epochs);
     const bool b1i = lnt::mode_has_b1i_data(k.mode);
-    configure(c, k.mode, k.epochs, b1i ? profile_word(4, 5, 5) : profile_word(2, 3, 3));
+    configure(c, k.mode, k.epochs, b1i ? profile_word(4, 5, 5, 6) : profile_word(0, 3, 3, 2));
     lnt::SignalTruth t;
     t.cn0_dbhz = 50.0;
     t.doppler_hz = 1500.0;
@@ -1157,6 +1322,8 @@ void Bench::test_modes() {
     t.seed = rng.next();
     const unsigned epoch = 2000 + 10 * unsigned(rng.below(100));
     lnt::NcoStart staged = handoff(k.mode, t.doppler_hz, 15.0, epoch, 0);
+    // The subcarrier ties the B1I phase to the B1C phase and the code, which AMBIGUITY checks
+    if (k.mode == lnt::kModeJoint) t.b1i_phase_cycles = CorrelatorGenerator::tied_b1i_phase(t, staged);
     // Both carriers start in phase with the signal, so the PLL keeps its phase when
     // modes 2 and 5 move it from the B1I prompt to the pilot at PLL_LOCK
     staged.b1c_phase = uint32_t(int64_t(std::floor((t.carrier_phase_cycles + 0.25 - 1.0 / 64.0) * lnt::kAngleScale)));
@@ -1167,9 +1334,11 @@ void Bench::test_modes() {
     bool sec_written = false;
     bool nh_seen = false;
     unsigned n_max = 1;
+    bool coherent_seen = false;
     for (unsigned r = 0; r < k.records && ch.run == 2; ++r) {
       step_channel(c);
       n_max = std::max(n_max, ch.last_request.epochs);
+      coherent_seen = coherent_seen || ch.last_request.state == lnt::kStateCoherent;
 
       // Pilot polarity: the host writes the secondary phase once the PLL is locked, with the
       // carrier put on the negative half-cycle in mode 3 and left where it is in mode 4
@@ -1197,6 +1366,10 @@ void Bench::test_modes() {
             truth);
     }
     check(seq_ref.declared(c), "mode %u: PLL lock never declared at 50 dB-Hz", k.mode);
+    if (k.mode == lnt::kModeJoint) {
+      check(coherent_seen, "mode 5: COHERENT not reached at 50 dB-Hz from 15 Hz and 0.15 tick (state %s)",
+            lnt::state_name(ch.last_request.state));
+    }
     if (b1i) {
       check(nh_seen, "mode %u: no DUMP_NH_PHASE write from bit sync", k.mode);
       const uint32_t events = read(LNT_SEQ_CH_EVENT(c));
@@ -1235,7 +1408,7 @@ void Bench::test_modes() {
 void Bench::test_sequencer() {
   note("sequencer commands, losses and events");
   const unsigned c = 2;
-  configure(c, lnt::kModeB1cPilot, 1, profile_word(2, 3, 3));
+  configure(c, lnt::kModeB1cPilot, 1, profile_word(0, 3, 3, 2));
   write(LNT_SEQ_CH_EVENT_EN(c), 0xFFu);
   lnt::SignalTruth t;
   t.cn0_dbhz = 50.0;
@@ -1245,7 +1418,7 @@ void Bench::test_sequencer() {
   start_channel(c, handoff(lnt::kModeB1cPilot, t.doppler_hz, 10.0, 3000, uint32_t(rng.next())), t);
   Channel &ch = channels[c];
   const uint64_t events_before = chan_events;
-  for (unsigned r = 0; r < 200 && ch.run == 2 && !seq_ref.declared(c); ++r) step_channel(c);
+  for (unsigned r = 0; r < 300 && ch.run == 2 && !seq_ref.declared(c); ++r) step_channel(c);
   check(seq_ref.declared(c), "no PLL lock at 50 dB-Hz for the sequencer test");
   check(chan_events > events_before, "no chan_event pulse for enabled STATE events");
   uint32_t state = read(LNT_SEQ_CH_STATE(c));
@@ -1285,7 +1458,7 @@ void Bench::test_sequencer() {
   drain_all();
   check(stale_drops_seen == stale_before + 1, "stale record counted %llu time(s) on stale_drop_loop",
         static_cast<unsigned long long>(stale_drops_seen - stale_before));
-  for (unsigned r = 0; r < 200 && ch.run == 2 && !seq_ref.declared(c); ++r) step_channel(c);
+  for (unsigned r = 0; r < 300 && ch.run == 2 && !seq_ref.declared(c); ++r) step_channel(c);
 
   // Loss of the signal: CODE_LOSS, REACQ and the stop pulse
   ch.generator = std::make_unique<CorrelatorGenerator>([&] {
@@ -1323,40 +1496,72 @@ void Bench::test_sequencer() {
 }
 
 void Bench::test_pull_in() {
-  pull_in_trials(target_only ? kPullInTargetCn0 : kPullInLoopCn0);
+  if (scenario == kScenarioTarget4) {
+    pull_in_trials(lnt::kModeB1cPilot, kPullInTargetCn0, kTargetTrials);
+    pull_in_trials(lnt::kModeJoint, kPullInTargetCn0, kTargetTrials);
+  } else {
+    pull_in_trials(lnt::kModeB1cPilot, scenario == kScenarioPullIn ? kPullInTargetCn0 : kPullInLoopCn0,
+                   kPullInTrials);
+  }
 }
 
 unsigned pull_in_trial_count() {
-  unsigned trials = kPullInTrials;
+  unsigned trials = scenario == kScenarioTarget4 ? 2 * kTargetTrials : kPullInTrials;
   if (const char *text = std::getenv("LOOP_TRIALS")) trials = unsigned(std::atoi(text));
   return trials;
 }
 
-uint64_t watchdog_cycles() { return kWatchdogBase + kWatchdogPerTrial * pull_in_trial_count(); }
+uint64_t watchdog_cycles() {
+  if (scenario == kScenarioTarget3) {
+    return kWatchdogBase + kWatchdogPerEpoch * (kRightChipEpochs + 9 * (kJitterEpochs + 1000));
+  }
+  return kWatchdogBase + kWatchdogPerTrial * pull_in_trial_count();
+}
 
-void Bench::pull_in_trials(double cn0) {
-  const unsigned trials = pull_in_trial_count();
-  note("pull-in: %u trials in mode 3 at %.0f dB-Hz from +-500 Hz and +-0.5 tick", trials, cn0);
+// Each trial draws its truth from its own seed, and the signs of the handoff
+// errors follow the trial number, so LOOP_TRIAL runs one trial again alone
+void Bench::pull_in_trials(unsigned mode, double cn0, unsigned trials) {
+  if (const char *text = std::getenv("LOOP_TRIALS")) trials = unsigned(std::atoi(text));
+  const char *only = std::getenv("LOOP_TRIAL");
+  const bool joint = mode == lnt::kModeJoint;
+  const char *goal = joint ? "COHERENT" : "PLL lock declared";
+  note("pull-in: %u trials in mode %u at %.0f dB-Hz from +-500 Hz and +-0.5 tick, success is %s within %u epochs",
+       trials, mode, cn0, goal, kLockEpochLimit);
   const unsigned c = 0;
-  configure(c, lnt::kModeB1cPilot, 1, profile_word(0, 1, 1));
-  unsigned locked = 0;
-  unsigned model_locked = 0;
+  configure(c, mode, 1, joint ? profile_word(4, 5, 7, 6) : profile_word(0, 1, 1, 2));
+  Channel &ch = channels[c];
+  ch.phases = Wipe{};
+  channels_changed = true;
+  unsigned hits = 0;
+  unsigned model_hits = 0;
+  std::vector<unsigned> epochs_to_goal;
   std::string misses;
+  const uint64_t base_seed = rng.next();
+  unsigned run = 0;
   for (unsigned trial = 0; trial < trials; ++trial) {
+    if (only && trial != unsigned(std::atoi(only))) continue;
+    ++run;
+    const uint64_t seed = base_seed + 0x9E3779B97F4A7C15ull * (trial + 1);
+    lnt::Rng draw(seed);
     lnt::SignalTruth t;
     t.cn0_dbhz = cn0;
-    t.doppler_hz = 6000.0 * rng.uniform() - 3000.0;
-    t.carrier_phase_cycles = rng.uniform();
+    t.doppler_hz = 6000.0 * draw.uniform() - 3000.0;
+    t.carrier_phase_cycles = draw.uniform();
     t.code_offset_ticks = (trial & 2) ? 0.5 : -0.5;
-    t.seed = rng.next();
+    t.seed = draw.next();
     const double error = (trial & 1) ? 500.0 : -500.0;
     const lnt::NcoStart staged =
-        handoff(lnt::kModeB1cPilot, t.doppler_hz, error, 10 * unsigned(rng.below(1700)), uint32_t(rng.next()));
+        handoff(mode, t.doppler_hz, error, 10 * unsigned(draw.below(1700)), uint32_t(draw.next()));
+    t.b1i_phase_cycles = CorrelatorGenerator::tied_b1i_phase(t, staged);
     start_channel(c, staged, t);
-    Channel &ch = channels[c];
-    while (ch.run == 2 && ch.epochs < kLockEpochLimit && ch.lock_epoch < 0) step_channel(c);
+    int goal_epoch = -1;
+    while (ch.run == 2 && ch.epochs < kLockEpochLimit && goal_epoch < 0) {
+      step_channel(c);
+      if (joint && ch.last_request.state == lnt::kStateCoherent) goal_epoch = int(ch.epochs);
+      if (!joint && ch.lock_epoch >= 0) goal_epoch = ch.lock_epoch;
+    }
 
-    // The floating-point model on the same noise
+    // The floating-point model on the same noise, with the sequencer reference
     lnt::ChannelSetup setup;
     setup.channel = c;
     setup.config = ch.config;
@@ -1364,65 +1569,223 @@ void Bench::pull_in_trials(double cn0) {
     setup.truth = t;
     setup.bandwidths = bandwidths;
     setup.profiles = profiles;
+    setup.disc = disc_settings;
+    setup.seq = seq_settings;
     setup.float_loop = true;
     lnt::ReferenceChannel model(setup);
-    while (model.epochs() < kLockEpochLimit && model.lock_epoch() < 0 && model.step()) {
+    int model_epoch = -1;
+    while (model.epochs() < kLockEpochLimit && model_epoch < 0 && model.step()) {
+      if (joint && model.state() == lnt::kStateCoherent) model_epoch = int(model.epochs());
+      if (!joint && model.lock_epoch() >= 0) model_epoch = model.lock_epoch();
     }
 
-    const bool hit = ch.lock_epoch >= 0 && unsigned(ch.lock_epoch) <= kLockEpochLimit;
+    const bool hit = goal_epoch >= 0 && unsigned(goal_epoch) <= kLockEpochLimit;
     if (hit) {
-      ++locked;
+      ++hits;
+      epochs_to_goal.push_back(unsigned(goal_epoch));
+    }
+    if (model_epoch >= 0) ++model_hits;
+    if (hit) {
+      note("trial %3u seed 0x%016llx: %+4.0f Hz %+4.1f tick, %s at epoch %d, floating-point model %d", trial,
+           static_cast<unsigned long long>(seed), error, t.code_offset_ticks, goal, goal_epoch, model_epoch);
     } else {
+      // Errors at the end: carrier frequency and phase, code and combined delay
+      const double freq_error = ch.generator->truth().doppler_hz -
+                                double(int32_t(joint || mode != lnt::kModeB1iLegacy ? ch.nco.b1c_word()
+                                                                                      : ch.nco.b1i_word())) /
+                                    lnt::kHzToWord;
+      note("MISS trial %3u seed 0x%016llx: %+4.0f Hz %+4.1f tick, %u epochs, state %s, C/N0 %.1f dB-Hz, "
+           "PLL metric %.2f, SC metric %.2f, frequency error %+.1f Hz, carrier %+.3f cycle, code %+.3f tick, "
+           "combined delay %+.2f T_s (mode 5); floating-point model %s",
+           trial, static_cast<unsigned long long>(seed), error, t.code_offset_ticks, ch.epochs,
+           lnt::state_name(ch.run == 2 ? ch.last_request.state : seq_ref.state(c)), ch.last_disc.cn0 / 256.0,
+           ch.last_disc.pll_metric / 32768.0, ch.last_disc.sc_metric / 32768.0, freq_error,
+           ch.generator->carrier_error_cycles(ch.nco), ch.generator->code_error_ticks(ch.nco),
+           ch.generator->combined_error(ch.nco), model_epoch >= 0 ? "hit" : "miss");
       misses += " " + std::to_string(trial);
     }
-    if (model.lock_epoch() >= 0) ++model_locked;
-    char design[32];
-    char reference[32];
-    if (hit) {
-      std::snprintf(design, sizeof design, "epoch %d", ch.lock_epoch);
-    } else {
-      std::snprintf(design, sizeof design, "MISS (%s)", lnt::state_name(seq_ref.state(c)));
-    }
-    if (model.lock_epoch() >= 0) {
-      std::snprintf(reference, sizeof reference, "epoch %d", model.lock_epoch());
-    } else {
-      std::snprintf(reference, sizeof reference, "MISS");
-    }
-    note("pull-in trial %2u: %+5.0f Hz %+4.1f tick, PLL lock %s, floating-point model %s", trial, error,
-         t.code_offset_ticks, design, reference);
     command(c, lnt::kCmdStop);
   }
-  const double rate = trials ? double(locked) / trials : 0.0;
-  note("pull-in at %.0f dB-Hz: %u of %u trials locked within %u epochs (%.0f%%), floating-point model %u; "
-       "misses:%s",
-       cn0, locked, trials, kLockEpochLimit, 100.0 * rate, model_locked, misses.empty() ? " none" : misses.c_str());
-  check(trials == 0 || rate >= kLockRateRequired, "pull-in lock rate %.0f%% at %.0f dB-Hz is below %.0f%%",
-        100.0 * rate, cn0, 100.0 * kLockRateRequired);
+  std::sort(epochs_to_goal.begin(), epochs_to_goal.end());
+  const unsigned median = epochs_to_goal.empty() ? 0 : epochs_to_goal[epochs_to_goal.size() / 2];
+  const unsigned p95 = epochs_to_goal.empty() ? 0 : epochs_to_goal[(epochs_to_goal.size() * 95) / 100];
+  const double rate = run ? double(hits) / run : 0.0;
+  note("pull-in mode %u at %.0f dB-Hz: %u of %u trials reached %s within %u epochs (%.1f%%, target %.0f%%), "
+       "median %u, 95th percentile %u epochs; floating-point model %u of %u; misses:%s",
+       mode, cn0, hits, run, goal, kLockEpochLimit, 100.0 * rate, 100.0 * kLockRateRequired, median, p95,
+       model_hits, run, misses.empty() ? " none" : misses.c_str());
+  check_figure(run != 0 && rate >= kLockRateRequired,
+               "mode %u: pull-in success %.1f%% at %.0f dB-Hz is below %.0f%%", mode, 100.0 * rate, cn0,
+               100.0 * kLockRateRequired);
 }
 
-void Bench::scenario() {
+// Target 3 in mode 5: the design's loops and a floating-point twin on the same
+// noise, the twin taking the design's sequencer decisions. The range error is
+// the combined delay minus the true delay at each dump in COHERENT, and its
+// RMS about zero counts the bias.
+struct JitterResult {
+  bool coherent = false;
+  unsigned samples = 0;
+  unsigned epochs = 0;
+  unsigned right_chip = 0;
+  double sum = 0.0;
+  double sum_sq = 0.0;
+  double twin_sum = 0.0;
+  double twin_sum_sq = 0.0;
+  unsigned left_coherent = 0;
+  unsigned final_state = lnt::kStateIdle;
+};
+
+void Bench::range_run(double cn0, unsigned epochs_per_intg, unsigned measure_epochs, JitterResult &res) {
+  const unsigned c = 1;
+  configure(c, lnt::kModeJoint, 1, profile_word(4, 5, 7, 6));
+  Channel &ch = channels[c];
+  lnt::Rng draw(rng.next());
+  // The channel pulls in at the chip row's C/N0, and the signal moves to the
+  // row's C/N0 when COHERENT is reached, in the design's channel and the twin alike
+  lnt::SignalTruth t;
+  t.cn0_dbhz = kRightChipCn0;
+  t.doppler_hz = 4000.0 * draw.uniform() - 2000.0;
+  t.carrier_phase_cycles = draw.uniform();
+  t.code_offset_ticks = 0.05;
+  t.epoch_offset = 0;
+  t.seed = draw.next();
+  lnt::NcoStart staged = handoff(lnt::kModeJoint, t.doppler_hz, 5.0, 10 * unsigned(draw.below(1700)), 0);
+  t.b1i_phase_cycles = CorrelatorGenerator::tied_b1i_phase(t, staged);
+  // Both carriers in phase with the signal, and both secondary phases written
+  // before the start, so that the pilot check confirms without a step
+  staged.b1c_phase = uint32_t(int64_t(std::floor((t.carrier_phase_cycles + 0.25 - 1.0 / 64.0) * lnt::kAngleScale)));
+  staged.b1i_phase = uint32_t(int64_t(std::floor((t.b1i_phase_cycles - 1.0 / 64.0) * lnt::kAngleScale)));
+  ch.phases.nh_valid = true;
+  ch.phases.nh_offset = 0;
+  ch.phases.sec_valid = true;
+  ch.phases.sec_offset = 0;
+  channels_changed = true;
+  start_channel(c, staged, t, true);
+
+  unsigned coherent_epochs = 0;
+  unsigned guard = 0;
+  while (ch.run == 2 && coherent_epochs < kCoherentSettle + measure_epochs) {
+    step_channel(c);
+    guard += ch.last_request.epochs;
+    if (ch.last_request.state != lnt::kStateCoherent) {
+      if (res.coherent) ++res.left_coherent;
+      if (!res.coherent && guard > 2000) break;
+      if (guard > 2000 + 4 * (kCoherentSettle + measure_epochs)) break;
+      continue;
+    }
+    if (!res.coherent) {
+      res.coherent = true;
+      ch.config.epochs = epochs_per_intg;
+      channels_changed = true;
+      ch.generator->set_cn0(cn0);
+      ch.twin_generator->set_cn0(cn0);
+    }
+    coherent_epochs += ch.last_request.epochs;
+    if (coherent_epochs <= kCoherentSettle) continue;
+    const double error = ch.generator->combined_error(ch.nco);
+    const double twin = ch.twin_generator->combined_error(ch.twin_nco);
+    ++res.samples;
+    res.epochs += ch.last_request.epochs;
+    res.sum += error;
+    res.sum_sq += error * error;
+    res.twin_sum += twin;
+    res.twin_sum_sq += twin * twin;
+    if (std::fabs(error) < 0.5) res.right_chip += ch.last_request.epochs;
+  }
+  res.final_state = ch.run == 2 ? ch.last_request.state : seq_ref.state(c);
+  ch.twin_on = false;
+  command(c, lnt::kCmdStop);
+  ch.phases = Wipe{};
+  ch.config.epochs = 1;
+  channels_changed = true;
+}
+
+void Bench::test_range() {
+  note("range jitter in COHERENT against the floating-point loops on the same noise, mode 5, pull-in at %.0f dB-Hz, "
+       "%u epochs per row after %u epochs of COHERENT at the row's C/N0", kRightChipCn0, kJitterEpochs,
+       kCoherentSettle);
+  const double cn0s[] = {30.0, 40.0, 50.0};
+  const unsigned lengths[] = {1, 5, 20};
+  for (double cn0 : cn0s) {
+    for (unsigned n : lengths) {
+      JitterResult r;
+      range_run(cn0, n, kJitterEpochs, r);
+      if (!r.coherent || r.samples == 0) {
+        check_figure(false, "range jitter at %.0f dB-Hz and %u ms: COHERENT not reached within 2000 epochs (state %s)",
+                     cn0, n, lnt::state_name(r.final_state));
+        continue;
+      }
+      const double rms = std::sqrt(r.sum_sq / r.samples);
+      const double twin = std::sqrt(r.twin_sum_sq / r.samples);
+      const double ratio = twin > 0.0 ? rms / twin : INFINITY;
+      note("range %2.0f dB-Hz %2u ms: RMS %.4f T_s (%.3f m, bias %+.4f T_s), floating-point %.4f T_s (%.3f m, "
+           "bias %+.4f T_s), ratio %.3f (limit %.2f), %u dumps over %u epochs%s",
+           cn0, n, rms, rms * kMetresPerTs, r.sum / r.samples, twin, twin * kMetresPerTs, r.twin_sum / r.samples,
+           ratio, kJitterRatioLimit, r.samples, r.epochs,
+           r.left_coherent || r.epochs < kJitterEpochs ? ", left COHERENT during the measurement" : "");
+      check_figure(ratio <= kJitterRatioLimit,
+                   "range jitter at %.0f dB-Hz and %u ms is %.3f of the floating-point model's, limit %.2f", cn0, n,
+                   ratio, kJitterRatioLimit);
+      check_figure(r.left_coherent == 0 && r.epochs >= kJitterEpochs,
+                   "range jitter at %.0f dB-Hz and %u ms: %u of %u epochs measured, %u records outside COHERENT "
+                   "after it, final state %s", cn0, n, r.epochs, kJitterEpochs, r.left_coherent,
+                   lnt::state_name(r.final_state));
+    }
+  }
+
+  JitterResult chip;
+  range_run(kRightChipCn0, 1, kRightChipEpochs, chip);
+  if (!chip.coherent || chip.epochs == 0) {
+    check_figure(false, "subcarrier chip at %.0f dB-Hz: COHERENT not reached within 2000 epochs (state %s)",
+                 kRightChipCn0, lnt::state_name(chip.final_state));
+    return;
+  }
+  const double rate = double(chip.right_chip) / chip.epochs;
+  note("subcarrier chip at %.0f dB-Hz: right in %u of %u epochs (%.3f%%, target %.1f%%), RMS %.4f T_s",
+       kRightChipCn0, chip.right_chip, chip.epochs, 100.0 * rate, 100.0 * kRightChipRequired,
+       std::sqrt(chip.sum_sq / chip.samples));
+  check_figure(chip.epochs >= kRightChipEpochs && rate >= kRightChipRequired,
+               "right subcarrier chip in %.3f%% of %u epochs at %.0f dB-Hz, target %.1f%% of %u", 100.0 * rate,
+               chip.epochs, kRightChipCn0, 100.0 * kRightChipRequired, kRightChipEpochs);
+}
+
+void Bench::scenario_run() {
   reset();
   seq_ref.reset();
   disc_ref.reset();
   design_profiles();
-  if (target_only) {
+  if (scenario != kScenarioLoop) {
     program_profiles();
-    test_pull_in();
+    if (scenario == kScenarioTarget3) {
+      // Thresholds low enough for 30 dB-Hz, where the 1 ms metrics sit near 0.5
+      set_seq_settings(0, kDwellPullIn, 0x2000, 0x2000, 0x1400);
+      test_range();
+    } else {
+      set_seq_settings(kDwellFll, kDwellPullIn, 0x4CCD, 0x4CCD, 0x1A00);
+      test_pull_in();
+    }
+    report_figures();
     return;
   }
   test_registers();
   program_profiles();
+  set_seq_settings(kDwellFll, kDwellPullIn, 0x4CCD, 0x4CCD, 0x1A00);
   test_discriminators();
   test_throughput();
   test_modes();
   test_sequencer();
   test_pull_in();
+  report_figures();
   tick(16);
   check(stale_drops_seen == loop_ref.stale_drops(), "stale_drop_loop counted %llu, the reference %u",
         static_cast<unsigned long long>(stale_drops_seen), loop_ref.stale_drops());
 }
 
-const char *Bench::test_name() const { return target_only ? "pullin_unit" : "loop_unit"; }
+const char *Bench::test_name() const {
+  static const char *const kNames[] = {"loop_unit", "pullin_unit", "target3_unit", "target4_unit"};
+  return kNames[scenario < 4 ? scenario : 0];
+}
 
 unsigned Bench::finish_report() {
   if (errors == 0) {
@@ -1442,12 +1805,12 @@ unsigned Bench::finish_report() {
 
 extern "C" {
 
-int lt_start(unsigned long long seed, svBit verbose, svBit target_only) {
+int lt_start(unsigned long long seed, svBit verbose, unsigned scenario_number) {
+  scenario = scenario_number;
   bench = new Bench(seed);
   bench->verbose = verbose != 0;
-  bench->target_only = target_only != 0;
   std::printf("[%s] seed %llu\n", bench->test_name(), seed);
-  bench->task.start([] { bench->scenario(); });
+  bench->task.start([] { bench->scenario_run(); });
   return int(watchdog_cycles());
 }
 

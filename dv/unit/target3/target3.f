@@ -1,0 +1,2 @@
+-f dv/unit/loop/loop.f
+dv/unit/target3/lnt_target3_tb.sv

@@ -1,0 +1,2 @@
+-f dv/unit/loop/loop.f
+dv/unit/target4/lnt_target4_tb.sv
