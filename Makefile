@@ -1,6 +1,7 @@
 # Lenticular-GNSS baseband: lint, tests, elaboration and mutants
 
 include tools/tools.mk
+include syn/syn.mk
 
 BUILD ?= build
 SEED ?= 1
@@ -30,13 +31,20 @@ LONG_TEST_TIMEOUT ?= 5400
 
 # Unit testbenches: test NAME_unit lives in dv/unit/NAME/ with the file list
 # NAME.f, the top module lnt_NAME_tb and its own C++ files.
-UNIT_TESTS := code_mem_unit loop_unit pullin_unit
+UNIT_TESTS := code_mem_unit loop_unit pullin_unit seq_unit handoff_unit acq_unit fll_unit
+
+# Unit benches of 15 million cycles or more run in Verilator only in test,
+# and in the simulator too in test-full
+UNIT_ONE_SIM := acq_unit
+UNIT_SIM_TESTS = $(if $(FULL),$(UNIT_TESTS),$(filter-out $(UNIT_ONE_SIM),$(UNIT_TESTS)))
 
 # Unit benches that also link the C++ model
-UNIT_MODEL_TESTS := loop_unit pullin_unit
+UNIT_MODEL_TESTS := loop_unit pullin_unit acq_unit target3_unit target4_unit
 
 # pullin_unit runs the loop-path bench with its C++ files
 UNIT_CPP_DIR_pullin_unit := dv/unit/loop
+UNIT_CPP_DIR_target3_unit := dv/unit/loop
+UNIT_CPP_DIR_target4_unit := dv/unit/loop
 
 # Units whose mutants run in CI
 MUTANT_UNITS := lnt_smp_in lnt_regs lnt_code_mem lnt_nco lnt_corr lnt_dump lnt_disc lnt_chan_seq \
@@ -80,7 +88,7 @@ TEST_RESULTS = $(if $(MODEL_TESTS),$(MODEL_TESTS:dv/model/%.cpp=$(BUILD)/test/mo
   $(BUILD)/test/model/none.result) \
   $(if $(strip $(TESTS)),$(TESTS:%=$(BUILD)/test/sim/%.result) \
   $(BOTH_SIM_TESTS:%=$(BUILD)/test/verilator/%.result),$(BUILD)/test/list.result) \
-  $(UNIT_TESTS:%=$(BUILD)/test/unit-sim/%.result) $(UNIT_TESTS:%=$(BUILD)/test/unit-verilator/%.result)
+  $(UNIT_SIM_TESTS:%=$(BUILD)/test/unit-sim/%.result) $(UNIT_TESTS:%=$(BUILD)/test/unit-verilator/%.result)
 
 # The testbench prints this line at the end of a passing test
 tb_passed = grep -q 'PASS: test $(1),' $(2)
@@ -102,7 +110,7 @@ outcome = ok=0; \
   elif [ $$rc != 0 ]; then why="(exit $$rc, see $(1))"; \
   else ok=1; fi
 
-.PHONY: all lint lint-rtl lint-sim test test-full test-long test-results elab mutants mutants-draw mutants-prove \
+.PHONY: all lint lint-rtl lint-sim test test-full test-long synth ram-views target3 target4 carrier-study test-results elab mutants mutants-draw mutants-prove \
   dpi-lib model-tests sim-elab unit-elab sim-one tool-names tool-versions clean FORCE
 
 all: lint test elab
@@ -114,11 +122,61 @@ lint: lint-rtl lint-sim
 lint-rtl:
 	$(VERILATOR) --lint-only -Wall lint/verilator.vlt -f $(RTL_F) --top-module $(TOP)
 	$(SLANG) -f lint/slang.f -f $(RTL_F) --top $(TOP)
+	$(VERILATOR) --lint-only -Wall lint/verilator.vlt -D$(SYNTH_DEFINES) -f $(RTL_F) -f $(SYNTH_MACRO_F) \
+	  $(SYNTH_MACRO_MODELS) --top-module $(TOP)
+	$(SLANG) -f lint/slang.f -D$(SYNTH_DEFINES) -f $(RTL_F) -f $(SYNTH_MACRO_F) $(SYNTH_MACRO_MODELS) --top $(TOP)
 
 lint-sim:
 	$(VERILATOR) --lint-only -Wall --timing --timescale $(TIMESCALE) lint/verilator.vlt \
 	  $(SIM_RTL) --top-module $(TB_TOP)
 	$(SLANG) -f lint/slang.f --timescale $(TIMESCALE) $(SIM_RTL) --top $(TB_TOP)
+
+# Requirement targets 3 and 4 on the loop-path bench, in Verilator, outside CI
+TARGET_TIMEOUT ?= 5400
+
+target3 target4:
+	@rm -f $(BUILD)/test/unit-verilator/$@_unit.result
+	@$(MAKE) --no-print-directory TEST_TIMEOUT=$(TARGET_TIMEOUT) $(BUILD)/test/unit-verilator/$@_unit.result
+	@cat $(BUILD)/test/unit-verilator/$@_unit.result
+	@grep -q '^PASS' $(BUILD)/test/unit-verilator/$@_unit.result
+
+# Carrier table study: parked-carrier bias of each candidate table and dither,
+# and the 0 Hz rows of target 3 (long, outside CI)
+CARRIER_STUDY := $(DPI_BUILD)/carrier_study
+
+$(CARRIER_STUDY): $(DPI_BUILD)/dv/unit/carrier/carrier_study.o $(filter $(DPI_BUILD)/dv/model/%,$(DPI_OBJ))
+	$(CXX) -pthread -o $@ $^
+
+carrier-study: $(CARRIER_STUDY)
+	@rc=0; $(CARRIER_STUDY) bias || rc=1; \
+	for cn0 in 40 50; do $(CARRIER_STUDY) loop --cn0 $$cn0 || rc=1; done; exit $$rc
+
+# Full-size synthesis for ASAP7 at the slow corner, reports in $(BUILD)/synth
+synth:
+	@mkdir -p $(BUILD)/synth
+	@rm -f $(BUILD)/synth/record.json $(BUILD)/synth/summary.txt
+	@echo "synthesis: $(TOP)"
+	@rc=0; $(call synth_run,$(TOP),$(RTL_F) $(SYNTH_MACRO_F),$(BUILD)/synth) \
+	  > $(BUILD)/synth/synth.log 2>&1 || rc=$$?; \
+	$(call synth_summary,$(BUILD)/synth,$$rc,$(TOP))
+
+# The macro view of the RAM wrappers against their flop model, in both
+# simulators
+RAM_VIEW_F := syn/test/ram_view.f
+RAM_VIEW_TOP := lnt_ram_view_tb
+
+ram-views:
+	@mkdir -p $(BUILD)/ram_views
+	$(VERILATOR) --binary --timing --assert -Wno-fatal --timescale $(TIMESCALE) -j $(JOBS) \
+	  --top-module $(RAM_VIEW_TOP) -Mdir $(BUILD)/ram_views/verilator -f $(RAM_VIEW_F) \
+	  > $(BUILD)/ram_views/build.log 2>&1
+	$(BUILD)/ram_views/verilator/V$(RAM_VIEW_TOP) > $(BUILD)/ram_views/verilator.log 2>&1
+	$(call tb_passed,ram_views,$(BUILD)/ram_views/verilator.log)
+	$(call sim_run,-f $(RAM_VIEW_F) $(call sim_timescale,$(TIMESCALE)),$(RAM_VIEW_TOP),$(SEED),\
+	  $(BUILD)/ram_views/sim.status,) > $(BUILD)/ram_views/sim.log 2>&1
+	$(call sim_clean,$(BUILD)/ram_views/sim.status)
+	$(call tb_passed,ram_views,$(BUILD)/ram_views/sim.log)
+	@echo "PASS  ram-views"
 
 # Tests
 
