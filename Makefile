@@ -47,8 +47,8 @@ UNIT_CPP_DIR_target3_unit := dv/unit/loop
 UNIT_CPP_DIR_target4_unit := dv/unit/loop
 
 # Units whose mutants run in CI
-MUTANT_UNITS := lnt_smp_in lnt_regs lnt_code_mem lnt_nco lnt_corr lnt_dump lnt_disc lnt_chan_seq \
-  lnt_meas lnt_dma
+MUTANT_UNITS := lnt_smp_in lnt_regs lnt_code_mem lnt_nco lnt_corr lnt_dump lnt_disc lnt_loop lnt_chan_seq \
+  lnt_meas lnt_dma lnt_acq
 MUTANT_TIMEOUT ?= 300
 
 VERILATOR := verilator

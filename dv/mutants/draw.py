@@ -55,13 +55,17 @@ UNITS = {
         ("rtl/lnt_loop*.sv", "loop_unit"),
     ],
     "lnt_chan_seq": [
-        ("rtl/lnt_chan_seq*.sv", "loop_unit"),
+        ("rtl/lnt_chan_seq_handoff.sv", "handoff_unit"),
+        ("rtl/lnt_chan_seq*.sv", "seq_unit"),
     ],
     "lnt_meas": [
         ("rtl/lnt_meas*.sv", "loop_b1c_track"),
     ],
     "lnt_dma": [
         ("rtl/lnt_dma*.sv", "dma_resp_err"),
+    ],
+    "lnt_acq": [
+        ("rtl/lnt_acq*.sv", "acq_unit"),
     ],
 }
 
@@ -309,7 +313,7 @@ def draw_unit(unit, rows, folder):
         for choice in shuffled(sorted(choices), key, folder):
             fault, new = choice.split("\t", 1)
             row = {
-                "id": f"M{len(rows) + len(drawn) + 1:03d}",
+                "id": f"M{max([int(r['id'][1:]) for r in rows + drawn], default=0) + 1:03d}",
                 "unit": unit,
                 "file": name,
                 "line": number,
