@@ -117,7 +117,8 @@ module lnt_dma_format
   source_e last_q;
   rec_len_t word_q;
   rec_len_t last_word_q;
-  logic done;
+  logic done_q;
+  logic done_next;
 
   meas_body_t meas_body;
   sym_body_t sym_body;
@@ -162,8 +163,17 @@ module lnt_dma_format
   assign reserve = !busy_q && pick_valid && pick_enabled && pick_fits;
   assign reserve_words = pick_words;
 
-  // Record sequencing
-  assign done = busy_q && (!keep_q || (word_q == last_word_q));
+  // Record sequencing. The acknowledge comes from a register, because the
+  // sources pop their queues on it in the same cycle, so we decide it one cycle
+  // ahead. Every record has at least two words, so only a refused record is
+  // acknowledged in the cycle after it was picked.
+  always_comb begin
+    if (!busy_q) begin
+      done_next = pick_valid && !(pick_enabled && pick_fits);
+    end else begin
+      done_next = !done_q && (word_q + 1'b1 == last_word_q);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -173,8 +183,10 @@ module lnt_dma_format
       last_q <= SRC_DUMP;
       word_q <= '0;
       last_word_q <= '0;
+      done_q <= 1'b0;
       overflow_q <= 1'b0;
     end else begin
+      done_q <= done_next;
       overflow_q <= 1'b0;
       if (!busy_q) begin
         if (pick_valid) begin
@@ -186,7 +198,7 @@ module lnt_dma_format
           last_word_q <= pick_words - 1'b1;
           overflow_q <= pick_enabled && !pick_fits;
         end
-      end else if (done) begin
+      end else if (done_q) begin
         busy_q <= 1'b0;
       end else begin
         word_q <= word_q + 1'b1;
@@ -195,9 +207,9 @@ module lnt_dma_format
   end
 
   // The sources hold their record until this acknowledge
-  assign meas_rec.ready = done && (source_q == SRC_MEAS);
-  assign sym.ready = done && (source_q == SRC_SYM);
-  assign dump_rec.ready = done && (source_q == SRC_DUMP);
+  assign meas_rec.ready = done_q && (source_q == SRC_MEAS);
+  assign sym.ready = done_q && (source_q == SRC_SYM);
+  assign dump_rec.ready = done_q && (source_q == SRC_DUMP);
 
   // Measurement record
   always_comb begin

@@ -42,6 +42,11 @@ module lnt_dma_plan
 );
 
   localparam int unsigned BOUNDARY_W = BOUNDARY_LOG2 - WORD_BYTES_LOG2 + 1;
+  localparam int unsigned PAGE_W = ADDR_W - BOUNDARY_LOG2;
+  localparam int unsigned START_W = RING_PTR_W + WORD_BYTES_LOG2;
+  localparam int unsigned START_HIGH_W = ADDR_W - START_W;
+
+  typedef logic signed [RING_PTR_W+1:0] ring_diff_t;
 
   typedef enum logic [1:0] {
     PLAN_IDLE   = 2'd0,
@@ -56,19 +61,25 @@ module lnt_dma_plan
   rec_len_t remaining_q;
   addr_t base_q;
   ring_ptr_t size_q;
-  ring_ptr_t used_q;
+  ring_diff_t used_diff_q;
   logic in_range_q;
   ring_ptr_t ptr_q;
   ring_ptr_t to_end_q;
   addr_t addr_q;
 
   // Room check
-  logic [RING_PTR_W:0] used_diff;
-  ring_ptr_t used;
+  ring_diff_t [NUM_RINGS-1:0] ring_used_diff;
+  ring_diff_t used_diff;
   logic [RING_PTR_W:0] to_end_diff;
-  logic [RING_PTR_W:0] need;
+  ring_diff_t need;
+  ring_diff_t size_limit;
+  logic room;
   logic keep;
   logic drop_go;
+
+  // Start address
+  addr_t [NUM_RINGS-1:0] ring_start_addr;
+  addr_t start_addr;
 
   // Burst cut
   beats_t limit_beats;
@@ -79,17 +90,46 @@ module lnt_dma_plan
   logic wrap;
   logic last;
   logic burst_go;
+  logic [BOUNDARY_W-1:0] offset_sum;
+  logic [PAGE_W-1:0] page_next;
+  addr_t burst_addr;
+  logic [BEATS_W:0] to_end_low;
+  logic [RING_PTR_W-BEATS_W-1:0] to_end_high_less;
+  ring_ptr_t to_end_left;
 
-  // Stage LOAD: ring position and room, with the RPTR held in this cycle
-  assign used_diff = {1'b0, alloc_ptr[ring_q]} - {1'b0, ring_rptr[ring_q]};
-  assign used = used_diff[RING_PTR_W] ? used_diff[RING_PTR_W-1:0] + ring_size[ring_q] :
-      used_diff[RING_PTR_W-1:0];
+  // Stage LOAD: ring position and room, with the RPTR held in this cycle. Both
+  // rings are worked out and the planned ring picks its results, so the
+  // ring select is not in front of the carry chains.
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
+    logic [START_W:0] start_low;
+    logic [START_HIGH_W-1:0] base_high;
+    logic [START_HIGH_W-1:0] base_high_next;
+
+    assign ring_used_diff[r] = $signed({2'b00, alloc_ptr[r]}) - $signed({2'b00, ring_rptr[r]});
+
+    // BASE + 8 alloc, with the carry into the bits above the offset selecting
+    // a precomputed increment, so no carry runs the full 40 bits
+    assign start_low = {1'b0, ring_base[r][START_W-1:0]} + {1'b0, alloc_ptr[r], WORD_BYTES_LOG2'(0)};
+    assign base_high = ring_base[r][ADDR_W-1:START_W];
+    assign base_high_next = base_high + 1'b1;
+    assign ring_start_addr[r] = {
+      start_low[START_W] ? base_high_next : base_high, start_low[START_W-1:0]
+    };
+  end
+
+  assign used_diff = ring_used_diff[ring_q];
   assign to_end_diff = {1'b0, ring_size[ring_q]} - {1'b0, alloc_ptr[ring_q]};
+  assign start_addr = ring_start_addr[ring_q];
 
   // Stage DECIDE. A ring whose allocation pointer lies outside a SIZE written
   // since it was last enabled cannot place the record, so it is dropped.
-  assign need = {1'b0, used_q} + (RING_PTR_W + 1)'(words_q);
-  assign keep = in_range_q && (need < {1'b0, size_q}) && !ring_stopped[ring_q];
+  // The words in use are alloc - RPTR, plus SIZE when that borrows. We leave
+  // SIZE out of the sum, so on a borrow the record fits when the sum stays
+  // negative.
+  assign need = used_diff_q + $signed((RING_PTR_W + 2)'(words_q));
+  assign size_limit = $signed({2'b00, size_q});
+  assign room = used_diff_q[RING_PTR_W+1] ? (need < ring_diff_t'(0)) : (need < size_limit);
+  assign keep = in_range_q && room && !ring_stopped[ring_q];
   assign drop_go = (state_q == PLAN_DECIDE) && !keep && !w_full;
 
   // Stage BURST
@@ -112,6 +152,25 @@ module lnt_dma_plan
       beats = boundary_beats;
     end
   end
+
+  // Next burst address. A burst never crosses a 4 KB boundary, so the sum of
+  // the page offset and the beats carries only when the burst ends on one, and
+  // the page number then takes its precomputed increment.
+  assign offset_sum = {1'b0, addr_q[BOUNDARY_LOG2-1:WORD_BYTES_LOG2]} + BOUNDARY_W'(beats);
+  assign page_next = addr_q[ADDR_W-1:BOUNDARY_LOG2] + 1'b1;
+  assign burst_addr = {
+    offset_sum[BOUNDARY_W-1] ? page_next : addr_q[ADDR_W-1:BOUNDARY_LOG2],
+    offset_sum[BOUNDARY_W-2:0],
+    addr_q[WORD_BYTES_LOG2-1:0]
+  };
+
+  // Words to the ring end after the burst, split the same way, with a borrow
+  // out of the low bits selecting the precomputed decrement of the others
+  assign to_end_low = {1'b0, to_end_q[BEATS_W-1:0]} - {1'b0, beats};
+  assign to_end_high_less = to_end_q[RING_PTR_W-1:BEATS_W] - 1'b1;
+  assign to_end_left = {
+    to_end_low[BEATS_W] ? to_end_high_less : to_end_q[RING_PTR_W-1:BEATS_W], to_end_low[BEATS_W-1:0]
+  };
 
   assign wrap = to_end_q == RING_PTR_W'(beats);
   assign last = beats_t'(remaining_q) == beats;
@@ -163,11 +222,11 @@ module lnt_dma_plan
     if (state_q == PLAN_LOAD) begin
       base_q <= ring_base[ring_q];
       size_q <= ring_size[ring_q];
-      used_q <= used;
+      used_diff_q <= used_diff;
       in_range_q <= !to_end_diff[RING_PTR_W] && (to_end_diff != '0);
       ptr_q <= alloc_ptr[ring_q];
       to_end_q <= to_end_diff[RING_PTR_W-1:0];
-      addr_q <= ring_base[ring_q] + ADDR_W'({alloc_ptr[ring_q], WORD_BYTES_LOG2'(0)});
+      addr_q <= start_addr;
     end else if (burst_go) begin
       if (wrap) begin
         ptr_q <= '0;
@@ -175,8 +234,8 @@ module lnt_dma_plan
         addr_q <= base_q;
       end else begin
         ptr_q <= ptr_q + RING_PTR_W'(beats);
-        to_end_q <= to_end_q - RING_PTR_W'(beats);
-        addr_q <= addr_q + ADDR_W'({beats, WORD_BYTES_LOG2'(0)});
+        to_end_q <= to_end_left;
+        addr_q <= burst_addr;
       end
     end
   end

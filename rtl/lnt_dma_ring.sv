@@ -70,8 +70,10 @@ module lnt_dma_ring
   logic head_stale;
   logic advance;
 
-  logic [RING_PTR_W:0] used_diff;
-  ring_ptr_t used;
+  logic signed [RING_PTR_W+1:0] used_diff;
+  logic signed [RING_PTR_W+1:0] plain_thresh;
+  logic signed [RING_PTR_W+1:0] wrap_thresh;
+  logic reached;
 
   // Restarts. Clearing ERR resumes at WPTR and setting EN starts over at 0.
   assign track_pop = resp_valid && track_valid;
@@ -173,10 +175,13 @@ module lnt_dma_ring
     end
   end
 
-  // Threshold, checked in the cycle after each advance
-  assign used_diff = {1'b0, wptr_q} - {1'b0, rptr};
-  assign used = used_diff[RING_PTR_W] ? used_diff[RING_PTR_W-1:0] + size :
-      used_diff[RING_PTR_W-1:0];
+  // Threshold, checked in the cycle after each advance. Adding SIZE on a wrap
+  // would put a third carry chain in series, so we compare the raw difference
+  // with THRESH and with THRESH - SIZE in parallel and let the borrow pick.
+  assign used_diff = $signed({2'b00, wptr_q}) - $signed({2'b00, rptr});
+  assign plain_thresh = $signed({2'b00, thresh});
+  assign wrap_thresh = plain_thresh - $signed({2'b00, size});
+  assign reached = used_diff[RING_PTR_W+1] ? (used_diff >= wrap_thresh) : (used_diff >= plain_thresh);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -184,7 +189,7 @@ module lnt_dma_ring
       threshold_q  <= 1'b0;
     end else begin
       resp_error_q <= err_set;
-      threshold_q  <= advance_q && (thresh != '0) && (used >= thresh);
+      threshold_q  <= advance_q && (thresh != '0) && reached;
     end
   end
 

@@ -103,20 +103,29 @@ module lnt_smp_cond
     return $signed(aligned[SAMPLE_W-1] ? -magnitude : magnitude);
   endfunction
 
+  // Adding half an LSB before the shift would put a 32-bit carry chain ahead
+  // of the shifter. We shift first and add the bit just below the new LSB,
+  // which rounds the same way for every shift from 1 on (DC_SHIFT is 4 to 20).
   function automatic acc_t round_shift(acc_t acc, logic [SHIFT_W-1:0] shift);
-    acc_t half;
-    half = acc_t'(1) << (shift - 1'b1);
-    return (acc + half) >>> shift;
+    acc_t below;
+    below = acc_t'(acc[shift-1'b1]);
+    return (acc >>> shift) + below;
   endfunction
 
-  function automatic limit_t limit(acc_t value);
-    if (value > acc_t'(LIMIT_MAX)) begin
+  // The rounded estimate limited to LIMIT_W bits. The rounding bit is added
+  // after the range test, so only a LIMIT_W-bit carry follows the shifter. A
+  // shifted value of LIMIT_MAX stays there when rounded up, and one below
+  // LIMIT_MIN reaches LIMIT_MIN at most.
+  function automatic limit_t round_limit(acc_t acc, logic [SHIFT_W-1:0] shift);
+    acc_t shifted;
+    shifted = acc >>> shift;
+    if (shifted >= acc_t'(LIMIT_MAX)) begin
       return LIMIT_MAX;
     end
-    if (value < acc_t'(LIMIT_MIN)) begin
+    if (shifted < acc_t'(LIMIT_MIN)) begin
       return LIMIT_MIN;
     end
-    return value[LIMIT_W-1:0];
+    return shifted[LIMIT_W-1:0] + limit_t'(acc[shift-1'b1]);
   endfunction
 
   function automatic value_t clamp(diff_t value);
@@ -144,8 +153,10 @@ module lnt_smp_cond
   settings_t s1_set;
   value_t s1_v_i;
   value_t s1_v_q;
-  acc_t s1_est_i;
-  acc_t s1_est_q;
+  acc_t s1_shifted_i;
+  acc_t s1_shifted_q;
+  logic s1_round_i;
+  logic s1_round_q;
 
   // Stage 2, subtraction
   logic s2_valid;
@@ -154,6 +165,10 @@ module lnt_smp_cond
   late_settings_t s2_set;
   value_t s2_v_i;
   value_t s2_v_q;
+  acc_t s2_shifted_i;
+  acc_t s2_shifted_q;
+  logic s2_round_i;
+  logic s2_round_q;
   acc_t s2_est_i;
   acc_t s2_est_q;
   limit_t s2_limit_i;
@@ -232,8 +247,12 @@ module lnt_smp_cond
   // Conversion and DC estimate
   assign s1_v_i = convert(rd_i, s1_set.bits, s1_set.sign_mag);
   assign s1_v_q = convert(rd_q, s1_set.bits, s1_set.sign_mag);
-  assign s1_est_i = s1_set.late.dc_en ? round_shift(acc_i_q, s1_set.dc_shift) : acc_t'(0);
-  assign s1_est_q = s1_set.late.dc_en ? round_shift(acc_q_q, s1_set.dc_shift) : acc_t'(0);
+  // The rounding bit of the estimate is added in stage 2, where its carry
+  // chain has a cycle of its own
+  assign s1_shifted_i = s1_set.late.dc_en ? acc_i_q >>> s1_set.dc_shift : acc_t'(0);
+  assign s1_shifted_q = s1_set.late.dc_en ? acc_q_q >>> s1_set.dc_shift : acc_t'(0);
+  assign s1_round_i = s1_set.late.dc_en && acc_i_q[s1_set.dc_shift-1'b1];
+  assign s1_round_q = s1_set.late.dc_en && acc_q_q[s1_set.dc_shift-1'b1];
 
   assign overflow_event = s1_valid && rd_ovf;
 
@@ -252,10 +271,12 @@ module lnt_smp_cond
       s2_set <= s1_set.late;
       s2_v_i <= s1_v_i;
       s2_v_q <= s1_v_q;
-      s2_est_i <= s1_est_i;
-      s2_est_q <= s1_est_q;
-      s2_limit_i <= limit(s1_est_i);
-      s2_limit_q <= limit(s1_est_q);
+      s2_shifted_i <= s1_shifted_i;
+      s2_shifted_q <= s1_shifted_q;
+      s2_round_i <= s1_round_i;
+      s2_round_q <= s1_round_q;
+      s2_limit_i <= s1_set.late.dc_en ? round_limit(acc_i_q, s1_set.dc_shift) : limit_t'(0);
+      s2_limit_q <= s1_set.late.dc_en ? round_limit(acc_q_q, s1_set.dc_shift) : limit_t'(0);
     end
   end
 
@@ -263,6 +284,9 @@ module lnt_smp_cond
   assign hist_valid = s2_valid;
   assign hist_i = s2_v_i;
   assign hist_q = s2_v_q;
+
+  assign s2_est_i = s2_shifted_i + acc_t'(s2_round_i);
+  assign s2_est_q = s2_shifted_q + acc_t'(s2_round_q);
 
   // DC removal
   assign s2_y_i = clamp(diff_t'(s2_v_i) - diff_t'(s2_limit_i));

@@ -16,6 +16,8 @@ bind lnt_dma lnt_dma_chk #(
     .dump_valid(dump_rec.valid),
     .dump_ready(dump_rec.ready),
     .dump      (dump_rec.intg),
+    .format_ack(u_format.done_q),
+    .format_end(u_format.busy_q && (!u_format.keep_q || u_format.word_q == u_format.last_word_q)),
     .awvalid   (m_axi_awvalid),
     .awready   (m_axi_awready),
     .awid      (m_axi_awid),

@@ -22,6 +22,10 @@ module lnt_dma_chk
     input logic      dump_ready,
     input intg_t     dump,
 
+    // Formatter sequencing
+    input logic format_ack,
+    input logic format_end,
+
     // AXI4 write channels
     input logic                   awvalid,
     input logic                   awready,
@@ -78,6 +82,11 @@ module lnt_dma_chk
   a_ready_with_valid :
   assert property (disable iff (!rst_n)
       (!meas_ready || meas_valid) && (!sym_ready || sym_valid) && (!dump_ready || dump_valid));
+
+  // The formatter decides its acknowledge a cycle ahead, and it must come
+  // exactly with the last word of a record or with its refusal
+  a_format_ack :
+  assert property (disable iff (!rst_n) format_ack == format_end);
 
   // Address channel
   a_aw_hold :
