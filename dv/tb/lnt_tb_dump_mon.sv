@@ -72,11 +72,6 @@ module lnt_tb_dump_mon
     input longint unsigned index
   );
   import "DPI-C" function void lnt_tb_corr_monitor_error(input string message);
-  import "DPI-C" function void lnt_tb_corr_control(
-    output bit force_sequencer,
-    output int unsigned single_epoch,
-    output int unsigned pilot_confirmed
-  );
 
   // Delivered samples, integrations and symbols
   always @(posedge clk_core) begin : streams
@@ -155,32 +150,6 @@ module lnt_tb_dump_mon
       end
       latch_pending = latch.rd_en === 1'b1;
       latch_channel = latch.rd_channel;
-    end
-  end
-
-  // Sequencer limits. lnt_chan_seq is not built, so a test that needs a
-  // confirmed pilot or a single-epoch state forces them here.
-  bit force_sequencer;
-  bit sequencer_forced;
-  /* verilator lint_off UNUSEDSIGNAL */
-  int unsigned single_epoch;
-  int unsigned pilot_confirmed;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  initial begin : sequencer
-    sequencer_forced = 1'b0;
-    forever begin
-      @(negedge clk_core);
-      lnt_tb_corr_control(force_sequencer, single_epoch, pilot_confirmed);
-      if (force_sequencer && !sequencer_forced) begin
-        force seqctl.single_epoch = single_epoch[NUM_CHANNELS-1:0];
-        force seqctl.pilot_confirmed = pilot_confirmed[NUM_CHANNELS-1:0];
-        sequencer_forced = 1'b1;
-      end else if (!force_sequencer && sequencer_forced) begin
-        release seqctl.single_epoch;
-        release seqctl.pilot_confirmed;
-        sequencer_forced = 1'b0;
-      end
     end
   end
 

@@ -68,7 +68,7 @@ struct SeenLatchSet {
 
 // A host access to state the model holds. Its sample window [first, last]
 // holds every sample before which it may have taken effect.
-enum class AccessKind { kModelWrite, kModelRead, kRegsWrite, kSequencer };
+enum class AccessKind { kModelWrite, kModelRead, kRegsWrite };
 
 struct HostAccess {
   uint64_t id = 0;
@@ -80,8 +80,6 @@ struct HostAccess {
   bool stops = false;
   Cycle cycle = 0;
   unsigned channel = 0;
-  bool single_epoch = false;
-  bool pilot_confirmed = false;
   bool resolved = false;
   uint64_t first = 0;
   uint64_t last = 0;
@@ -117,7 +115,6 @@ class CorrPath {
   uint8_t complete(const OpPtr &op);
   uint8_t write(uint32_t addr, uint32_t value);
   uint32_t read(uint32_t addr);
-  void set_sequencer(unsigned channel, bool single_epoch, bool pilot_confirmed);
   // Every channel in manual operation, then CTRL.TRACK_EN, so that no loop
   // update and no sequencer state change reaches the correlator path
   void enable_tracking();
@@ -153,9 +150,6 @@ class CorrPath {
   void symbol(const SeenSymbol &seen);
   void latch_set(const SeenLatchSet &seen);
   void monitor_error(const std::string &message);
-  bool sequencer_forced() const { return sequencer_forced_; }
-  uint32_t forced_single_epoch() const { return forced_single_epoch_; }
-  uint32_t forced_pilot_confirmed() const { return forced_pilot_confirmed_; }
 
   static constexpr Cycle kRoundCycles = 10;
   // A start or stop may drop work of the old run that left the slot this
@@ -227,9 +221,6 @@ class CorrPath {
   std::vector<std::unique_ptr<Variant>> variants_;
   std::deque<AccessPtr> unresolved_;
   uint64_t next_id_ = 1;
-  bool sequencer_forced_ = false;
-  uint32_t forced_single_epoch_ = 0;
-  uint32_t forced_pilot_confirmed_ = 0;
   bool in_advance_ = false;
   bool draining_ = false;
   std::vector<uint64_t> epoch_flags_;

@@ -74,9 +74,6 @@ void classify(uint32_t addr, uint32_t value, uint32_t &mask, bool &stops) {
 
 lnt::Access apply_to_model(lnt::Track &model, const HostAccess &access) {
   switch (access.kind) {
-    case AccessKind::kSequencer:
-      model.set_sequencer(access.channel, access.single_epoch, access.pilot_confirmed);
-      return lnt::Access::kOkay;
     case AccessKind::kModelRead: {
       uint32_t value = 0;
       return model.read(access.addr, value);
@@ -191,24 +188,6 @@ void CorrPath::enable_tracking() {
     }
   }
   write(LNT_CTRL, LNT_CTRL_TRACK_EN);
-}
-
-void CorrPath::set_sequencer(unsigned channel, bool single_epoch, bool pilot_confirmed) {
-  const uint32_t bit = 1u << channel;
-  forced_single_epoch_ =
-      single_epoch ? (forced_single_epoch_ | bit) : (forced_single_epoch_ & ~bit);
-  forced_pilot_confirmed_ =
-      pilot_confirmed ? (forced_pilot_confirmed_ | bit) : (forced_pilot_confirmed_ & ~bit);
-  sequencer_forced_ = true;
-  auto access = std::make_shared<HostAccess>();
-  access->id = next_id_++;
-  access->kind = AccessKind::kSequencer;
-  access->mask = bit;
-  access->cycle = tb_.cycle + 1;
-  access->channel = channel;
-  access->single_epoch = single_epoch;
-  access->pilot_confirmed = pilot_confirmed;
-  unresolved_.push_back(access);
 }
 
 void CorrPath::expect_counter(unsigned n, uint32_t expected, const char *what) {
@@ -341,10 +320,6 @@ uint64_t CorrPath::first_after(Cycle cycle) const {
 }
 
 bool CorrPath::accepted(const HostAccess &access, Cycle &at) const {
-  if (access.kind == AccessKind::kSequencer) {
-    at = access.cycle;
-    return true;
-  }
   const AxilOp &op = *access.op;
   const bool taken = op.done || (op.write ? (op.aw_done && op.w_done) : op.ar_done);
   at = op.t_accept;
@@ -356,14 +331,10 @@ bool CorrPath::accepted(const HostAccess &access, Cycle &at) const {
 bool CorrPath::try_resolve(HostAccess &access) {
   Cycle accept = 0;
   Cycle response = 0;
-  if (access.kind == AccessKind::kSequencer) {
-    accept = response = access.cycle;
-  } else {
-    if (!access.op->done) return false;
-    if (access.op->lost) error("an access to 0x%05x was lost to a core reset", access.addr);
-    accept = access.op->t_accept;
-    response = access.op->t_resp;
-  }
+  if (!access.op->done) return false;
+  if (access.op->lost) error("an access to 0x%05x was lost to a core reset", access.addr);
+  accept = access.op->t_accept;
+  response = access.op->t_resp;
   if (samples_.empty() || last_delivery() < response + kResponseLead) return false;
 
   const Cycle reach = access.stops ? kStopReach : 0;
@@ -907,10 +878,4 @@ void lnt_tb_corr_monitor_error(const char *message) {
   if (lnt_tb::corr_path) lnt_tb::corr_path->monitor_error(message);
 }
 
-void lnt_tb_corr_control(svBit *force, unsigned *single_epoch, unsigned *pilot_confirmed) {
-  const lnt_tb::CorrPath *path = lnt_tb::corr_path;
-  *force = path && path->sequencer_forced();
-  *single_epoch = path ? path->forced_single_epoch() : 0;
-  *pilot_confirmed = path ? path->forced_pilot_confirmed() : 0;
-}
 }

@@ -560,10 +560,12 @@ LNT_TEST(restart, 4500000) {
   }
 }
 
-// N = 7 on the B1C pilot across the 18,000-epoch frame wrap, with and without
-// a confirmed pilot, and EPOCHS rewritten while an integration runs. Channels
-// 7 and 8 start inside the first half-epoch of a symbol, which is then cut
-// and must not be written.
+// N = 7 on the B1C pilot across the 18,000-epoch frame wrap, and EPOCHS
+// rewritten while an integration runs. The channels run in manual operation,
+// where the pilot is never confirmed, so a B1C mode integrates over 5 epochs
+// for N = 7 (N = 7 with a confirmed pilot is covered by joint_b1c_data_wrap).
+// Channels 7 and 8 start inside the first half-epoch of a symbol, which is
+// then cut and must not be written.
 LNT_TEST(n7_wrap, 3200000) {
   CorrPath corr(tb);
   start_noise(tb, corr, 1500, 3000);
@@ -577,16 +579,15 @@ LNT_TEST(n7_wrap, 3200000) {
   struct Case {
     unsigned mode;
     unsigned epochs;
-    bool confirmed;
     unsigned epoch_after;
     uint64_t first_end;
     bool nh_valid;
   };
-  const Case cases[] = {{3, 7, true, 17990, 500, false},   {4, 7, true, 17993, 900, false},
-                        {3, 7, false, 17985, 1300, false}, {3, 7, false, 17991, 1700, false},
-                        {3, 7, true, 17995, 2100, false},  {2, 20, true, 17988, 2500, true},
-                        {4, 3, true, 17999, 2900, false},  {4, 1, false, 17981, 3000, false},
-                        {1, 1, false, 17961, 3000, true}};
+  const Case cases[] = {{3, 7, 17990, 500, false},  {4, 7, 17993, 900, false},
+                        {3, 7, 17985, 1300, false}, {3, 7, 17991, 1700, false},
+                        {3, 7, 17995, 2100, false}, {2, 20, 17988, 2500, true},
+                        {4, 3, 17999, 2900, false}, {4, 1, 17981, 3000, false},
+                        {1, 1, 17961, 3000, true}};
   const uint64_t s0 = corr.last_index() + kStartLead;
   unsigned channel = 0;
   for (const Case &item : cases) {
@@ -600,19 +601,8 @@ LNT_TEST(n7_wrap, 3200000) {
     ++channel;
   }
 
-  // The sequencer takes each channel's mode at its GO, and a confirmed pilot
-  // belongs to a B1C mode, so the hook confirms only after the starts
-  tb.wait_cycles(32);
-  channel = 0;
-  for (const Case &item : cases) {
-    if (item.confirmed) corr.set_sequencer(channel, false, true);
-    ++channel;
-  }
-
-  // Channel 2 confirms its pilot after some 5-epoch integrations, and
-  // channel 4 takes N = 3 and then 7 again, each write in mid-integration
+  // Channel 4 takes N = 3 and then 7 again, each write in mid-integration
   corr.wait_for_index(s0 + 12 * kFastEpoch + 900);
-  corr.set_sequencer(2, false, true);
   ChannelPlan rewrite = plan_for(entries[0], lnt::kModeB1cPilot, 3);
   corr.write(LNT_CH_MODE(4), ch_mode_value(rewrite));
   corr.wait_for_index(s0 + 20 * kFastEpoch + 1700);

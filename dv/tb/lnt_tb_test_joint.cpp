@@ -1,0 +1,476 @@
+// Closed-loop runs of each mode from a host start to its final state
+#include <algorithm>
+#include <cinttypes>
+#include <cmath>
+
+#include "lnt_tb_test_loop.h"
+
+namespace lnt_tb {
+
+namespace {
+
+constexpr unsigned kStateIdle = 0;
+constexpr unsigned kStatePllLock = 3;
+constexpr unsigned kStateScEnable = 4;
+constexpr unsigned kStateAmbiguity = 5;
+constexpr unsigned kStateCoherent = 6;
+constexpr unsigned kStateFallback = 7;
+constexpr unsigned kStateReacq = 8;
+constexpr unsigned kEventsAll = 0xFF;
+constexpr unsigned kNhPeriod = 20;
+constexpr uint32_t kScThresholdNever = 0x7FFF;
+
+// A strong signal and small handoff errors, so lock is certain and short
+// dwells keep the runs within a simulation
+constexpr double kSignalCn0 = 60.0;
+constexpr double kDopplerErrorHz = 40.0;
+constexpr double kCodeErrorTicks = 0.1;
+constexpr double kFreqLimitHz = 10.0;
+constexpr double kCodeLimitTicks = 0.1;
+// Combined delay against the signal's code delay, in T_s
+constexpr double kDelayLimitTs = 0.25;
+constexpr unsigned kCoherentEpochs = 10;
+
+struct ModeCase {
+  unsigned mode = lnt::kModeB1cPilot;
+  // NH phase from the host before the start, or found by bit sync
+  bool host_nh = true;
+  // Staging epoch minus the signal's, a multiple of 10 in modes 2 to 5 (E mod
+  // 10 follows the tick). Bit sync must find the NH phase -shift mod 20, and
+  // the secondary phase is -shift/10 mod 1800.
+  unsigned epoch_shift = 0;
+  bool sec_phase = true;
+  // Satellite start in the frame, in epochs, or -1 for a random one
+  double start_epoch = -1.0;
+  // EPOCHS written once the pilot is confirmed, 0 to keep 1
+  unsigned epochs_after_pilot = 0;
+  // After COHERENT: subcarrier loss by threshold, with the retries, or by a
+  // short loss of B1I power
+  enum class Fallback { kNone, kThreshold, kB1iPower } fallback = Fallback::kNone;
+  uint64_t max_epochs = 200;
+};
+
+SequencerPlan mode_plan() {
+  SequencerPlan plan;
+  plan.dwell_pullin = 20;
+  plan.dwell_pll = 6;
+  plan.loss_count = 40;
+  plan.pll_lock_thr = 13107;  // 0.4
+  plan.lock_filter = 2;
+  plan.dwell_sc = 10;
+  plan.ambig_epochs = 10;
+  plan.fallback_dwell = 15;
+  plan.retry_limit = 0x302;
+  return plan;
+}
+
+bool has_b1i(unsigned mode) {
+  return mode == lnt::kModeB1iLegacy || mode == lnt::kModeB1iBpskLike || mode == lnt::kModeJoint;
+}
+
+bool has_pilot(unsigned mode) { return mode != lnt::kModeB1iLegacy; }
+
+const char *mode_name(unsigned mode) {
+  static const char *const names[] = {"off", "legacy B1I", "BPSK-like B1I", "B1C pilot",
+                                      "B1C data plus pilot", "joint coherent"};
+  return mode < 6 ? names[mode] : "?";
+}
+
+struct Progress {
+  unsigned state = kStateIdle;
+  uint32_t value = 0;
+  uint64_t entered = 0;
+  uint64_t locked_from = 0;
+  bool locked = false;
+  std::vector<std::pair<unsigned, uint64_t>> path;
+};
+
+// Reads SEQ_CH_STATE and follows the state path; false once the channel has
+// left tracking
+bool poll(LoopHarness &h, unsigned channel, Progress &p) {
+  p.value = h.seq_state(channel);
+  const unsigned state = p.value & LNT_SEQ_CH_STATE_STATE_MASK;
+  if (state != p.state) {
+    note("channel %u enters state %u at sample %" PRIu64 " (SEQ_CH_STATE 0x%08x)", channel, state,
+         h.last_index(), p.value);
+    p.state = state;
+    p.entered = h.last_index();
+    p.path.emplace_back(state, h.last_index());
+  }
+  const bool locked = (p.value & LNT_SEQ_CH_STATE_PLL_LOCKED) && (p.value & LNT_SEQ_CH_STATE_CODE_LOCKED);
+  if (locked && !p.locked) p.locked_from = h.last_index();
+  p.locked = locked;
+  if (state == kStateReacq || state == kStateIdle) {
+    error("channel %u left tracking: SEQ_CH_STATE 0x%08x", channel, p.value);
+    return false;
+  }
+  return true;
+}
+
+uint64_t epochs_since(LoopHarness &h, uint64_t index) {
+  return h.last_index() > index ? (h.last_index() - index) / kEpochSampleCount : 0;
+}
+
+// Waits for a state, failing the test after max_epochs
+bool wait_for_state(LoopHarness &h, Progress &p, unsigned state, uint64_t max_epochs) {
+  const uint64_t limit = h.last_index() + max_epochs * kEpochSampleCount;
+  while (h.last_index() < limit) {
+    if (!poll(h, 0, p)) return false;
+    if (p.state == state) return true;
+    h.wait_samples(kEpochSampleCount / 4);
+  }
+  error("channel 0 did not reach state %u within %" PRIu64 " epochs (SEQ_CH_STATE 0x%08x)", state,
+        max_epochs, p.value);
+  return false;
+}
+
+uint32_t raw(LoopHarness &h, uint32_t addr) {
+  uint32_t value = 0;
+  if (h.tb.raw_read(addr, value) != kRespOkay) error("read 0x%05x refused", addr);
+  return value;
+}
+
+// Subcarrier loss by threshold: FALLBACK with SC_LOSS, a retry that times
+// out, a retry that reaches COHERENT again, and no retry beyond RETRY_LIMIT.SC
+void run_fallback(LoopHarness &h, Progress &p, const SequencerPlan &plan) {
+  const uint32_t loss_count = 10;
+  h.write(LNT_SEQ_LOSS_COUNT, loss_count);
+  h.write(LNT_SEQ_CH_EVENT(0), kEventsAll);
+  h.write(LNT_SEQ_SC_LOCK_THR, kScThresholdNever);
+  if (!wait_for_state(h, p, kStateFallback, loss_count + 4)) return;
+  uint32_t events = raw(h, LNT_SEQ_CH_EVENT(0));
+  if (!(events & LNT_SEQ_CH_EVENT_SC_LOSS)) {
+    error("SEQ_CH_EVENT 0x%02x after the subcarrier loss in COHERENT, expected SC_LOSS", events);
+  }
+  h.write(LNT_SEQ_CH_EVENT(0), kEventsAll);
+
+  // First retry, with the threshold still out of reach
+  if (!wait_for_state(h, p, kStateScEnable, plan.fallback_dwell + 3)) return;
+  const uint32_t retries = (p.value >> LNT_SEQ_CH_STATE_SC_RETRIES_SHIFT) & LNT_SEQ_CH_STATE_SC_RETRIES_MASK;
+  if (retries != 1) error("SC_RETRIES %u on the first retry", retries);
+  if (!wait_for_state(h, p, kStateFallback, plan.dwell_sc + loss_count + 3)) return;
+  events = raw(h, LNT_SEQ_CH_EVENT(0));
+  if (events & LNT_SEQ_CH_EVENT_SC_LOSS) {
+    error("SEQ_CH_EVENT 0x%02x: SC_LOSS from SC_ENABLE, where it is set only in COHERENT", events);
+  }
+
+  // Second retry with the threshold restored reaches COHERENT
+  h.write(LNT_SEQ_SC_LOCK_THR, plan.sc_lock_thr);
+  if (!wait_for_state(h, p, kStateScEnable, plan.fallback_dwell + 3)) return;
+  if (!wait_for_state(h, p, kStateCoherent, plan.dwell_sc + 2 * plan.ambig_epochs + 6)) return;
+  h.wait_samples(3 * kEpochSampleCount);
+
+  // No third retry
+  h.write(LNT_SEQ_CH_EVENT(0), kEventsAll);
+  h.write(LNT_SEQ_SC_LOCK_THR, kScThresholdNever);
+  if (!wait_for_state(h, p, kStateFallback, loss_count + 4)) return;
+  const uint64_t entered = h.last_index();
+  while (h.last_index() < entered + (plan.fallback_dwell + 8) * kEpochSampleCount) {
+    if (!poll(h, 0, p)) return;
+    if (p.state != kStateFallback) {
+      error("state %u after RETRY_LIMIT.SC retries, expected FALLBACK to hold", p.state);
+      return;
+    }
+    h.wait_samples(kEpochSampleCount / 2);
+  }
+  const uint32_t final_retries =
+      (p.value >> LNT_SEQ_CH_STATE_SC_RETRIES_SHIFT) & LNT_SEQ_CH_STATE_SC_RETRIES_MASK;
+  if (final_retries != 2) error("SC_RETRIES %u at the end, expected 2", final_retries);
+  h.write(LNT_SEQ_SC_LOCK_THR, plan.sc_lock_thr);
+}
+
+// B1I power drops by 35 dB for long enough to lose subcarrier lock and comes
+// back at once, so the code loop, which runs on B1I E-L, has not drifted when
+// the retry closes the branch again
+void run_b1i_loss(LoopHarness &h, Progress &p, const SequencerPlan &plan) {
+  const uint32_t loss_count = 10;
+  h.write(LNT_SEQ_LOSS_COUNT, loss_count);
+  h.write(LNT_SEQ_CH_EVENT(0), kEventsAll);
+  h.change_satellite(0, [](lnt::SatelliteParams &s) { s.b1i_to_b1c_db = -35.0; });
+  if (!wait_for_state(h, p, kStateFallback, loss_count + 8)) return;
+  h.change_satellite(0, [](lnt::SatelliteParams &s) { s.b1i_to_b1c_db = 0.0; });
+  const uint32_t events = raw(h, LNT_SEQ_CH_EVENT(0));
+  if (!(events & LNT_SEQ_CH_EVENT_SC_LOSS)) {
+    error("SEQ_CH_EVENT 0x%02x after the B1I power loss in COHERENT, expected SC_LOSS", events);
+  }
+  if (events & (LNT_SEQ_CH_EVENT_CODE_LOSS | LNT_SEQ_CH_EVENT_CARRIER_LOSS)) {
+    error("SEQ_CH_EVENT 0x%02x: the B1I power loss took code or carrier lock", events);
+  }
+  if (!wait_for_state(h, p, kStateScEnable, plan.fallback_dwell + 3)) return;
+  const uint32_t retries = (p.value >> LNT_SEQ_CH_STATE_SC_RETRIES_SHIFT) & LNT_SEQ_CH_STATE_SC_RETRIES_MASK;
+  if (retries != 1) error("SC_RETRIES %u on the retry", retries);
+  if (!wait_for_state(h, p, kStateCoherent, plan.dwell_sc + 2 * plan.ambig_epochs + 10)) return;
+  h.wait_samples(4 * kEpochSampleCount);
+  poll(h, 0, p);
+  if (p.state != kStateCoherent) error("state %u after the return to COHERENT", p.state);
+}
+
+// Records of the run: states the mode may show, flags against C/N0, the
+// combined delay against the formula, and in COHERENT against the signal
+void check_records(LoopHarness &h, const ModeCase &mc, const SequencerPlan &plan) {
+  unsigned previous = 0;
+  unsigned coherent = 0;
+  unsigned wraps = 0;
+  unsigned last_epoch = 0;
+  double worst_delay = 0.0;
+  for (const lnt::MeasRecord &record : h.meas[0]) {
+    const std::string what = lnt::describe(record);
+    if (record.code_locked != (record.cn0 >= plan.code_lock_thr)) {
+      error("%s: CODE_LOCKED disagrees with C/N0 against threshold %u", what.c_str(), plan.code_lock_thr);
+    }
+    if (!has_b1i(mc.mode) && record.sc_locked) error("%s: SC_LOCKED without B1I", what.c_str());
+    const bool joint_state = record.state >= kStateScEnable && record.state <= kStateFallback;
+    if (record.state > kStatePllLock && (mc.mode != lnt::kModeJoint || !joint_state)) {
+      error("%s: state %u in mode %u", what.c_str(), record.state, mc.mode);
+    }
+    if (mc.fallback == ModeCase::Fallback::kNone && record.state < previous) {
+      error("%s: state %u after state %u", what.c_str(), record.state, previous);
+    }
+    previous = record.state;
+    if (record.comb_valid != (record.state == kStateCoherent)) {
+      error("%s: COMB_VALID %d in state %u", what.c_str(), record.comb_valid, record.state);
+    }
+    const unsigned __int128 cd = spec_combined_delay(record);
+    if (record.delay_int != uint32_t(cd >> 32) || record.delay_frac != uint32_t(cd)) {
+      error("%s: combined delay differs from the formula on the latched fields", what.c_str());
+    }
+    if (record.header.epoch < last_epoch) ++wraps;
+    last_epoch = record.header.epoch;
+    if (record.state != kStateCoherent || !record.comb_valid) continue;
+
+    // In COHERENT the combined delay is the signal's code delay in T_s
+    ++coherent;
+    const double truth_ts = 14.0 * h.truth_ticks(0, record.index + 1);
+    const double delay_ts = double(record.delay_int) + double(record.delay_frac) / 4294967296.0;
+    double error_ts = std::fmod(delay_ts - truth_ts, double(kFrameTs));
+    if (error_ts > double(kFrameTs) / 2) error_ts -= double(kFrameTs);
+    if (error_ts < -double(kFrameTs) / 2) error_ts += double(kFrameTs);
+    worst_delay = std::max(worst_delay, std::fabs(error_ts));
+    if (std::fabs(error_ts) > kDelayLimitTs) {
+      error("%s: combined delay %.3f T_s off the signal's code delay", what.c_str(), error_ts);
+    }
+  }
+  if (mc.mode == lnt::kModeJoint) {
+    note("%u measurement records in COHERENT, combined delay at most %.4f T_s off the signal", coherent,
+         worst_delay);
+    if (coherent < 3) error("stimulus: %u measurement records in COHERENT", coherent);
+  }
+  if (mc.start_epoch >= 0.0 && wraps == 0) error("stimulus: the records never crossed the frame wrap");
+}
+
+void check_tracking(LoopHarness &h) {
+  if (h.meas[0].empty()) {
+    error("channel 0: no measurement record");
+    return;
+  }
+  const lnt::MeasRecord &last = h.meas[0].back();
+  const TruthError e = truth_error(h, last, 0);
+  note("last %s: %.2f Hz and %.4f tick off the signal", lnt::describe(last).c_str(), e.freq_hz, e.code_ticks);
+  if (std::fabs(e.freq_hz) > kFreqLimitHz) error("channel 0 tracks %.2f Hz off the signal", e.freq_hz);
+  if (std::fabs(e.code_ticks) > kCodeLimitTicks) {
+    error("channel 0 code phase is %.4f tick off the signal", e.code_ticks);
+  }
+}
+
+void run_mode(Bench &tb, const ModeCase &mc) {
+  LoopHarness h(tb);
+  std::vector<lnt::SatelliteParams> params{random_satellite(tb.rng, kSignalCn0, mc.start_epoch)};
+  if (mc.epoch_shift != 0) params[0].b1i_phase_offset_cycles = tb.rng.uniform();
+  h.start_signal(params, 24000, 48000);
+  h.write(LNT_CTRL, LNT_CTRL_TRACK_EN);
+  h.load_satellite(0);
+  LoopChannel setup;
+  setup.mode = mc.mode;
+  setup.sym = mc.mode != lnt::kModeB1cPilot;
+  setup.tag = 0x50 + mc.mode;
+  setup.profile_pullin = kPullinProfile;
+  setup.profile_lock = kLockProfile;
+  setup.profile_coherent = kCoherentProfile;
+  write_mode_profiles(h, mc.mode, setup.spacing_b1i, setup.spacing_b1c, 2);
+  const SequencerPlan plan = mode_plan();
+  h.write_sequencer(plan);
+  tb.axi.aw_stall = StallConfig{2500, 800, 10};
+  tb.axi.w_stall = StallConfig{2500, 800, 10};
+  h.setup_dma(split_rings(15));
+  h.enable_measurements(true);
+  h.configure(0, setup);
+  h.write(LNT_SEQ_CH_EVENT_EN(0), kEventsAll);
+
+  // The staging epoch equals the signal's, so both phases are 0 unless shifted
+  const bool sec = has_pilot(mc.mode) && mc.sec_phase;
+  const bool nh = has_b1i(mc.mode) && mc.host_nh;
+  const unsigned sec_periods = lnt::kEpochsPerFrame / 10;
+  if (sec) h.set_sec_phase(0, true, (sec_periods - mc.epoch_shift / 10 % sec_periods) % sec_periods);
+  if (nh) h.set_nh_phase(0, true, (kNhPeriod - mc.epoch_shift % kNhPeriod) % kNhPeriod);
+  h.watch_phases(0);
+  const uint64_t s0 = h.last_index() + 8000;
+  lnt::Staging staging = h.handoff(0, mc.mode, s0, kDopplerErrorHz, kCodeErrorTicks);
+  staging.epoch = (staging.epoch + mc.epoch_shift) % lnt::kEpochsPerFrame;
+  h.start(0, staging);
+  note("mode %u (%s) from %.0f Hz and %.2f tick, staging epoch %u", mc.mode, mode_name(mc.mode),
+       kDopplerErrorHz, kCodeErrorTicks, staging.epoch);
+
+  // Final state: PLL lock held, with the pilot confirmed where it is checked
+  // and the NH phase found where it is searched; COHERENT in mode 5
+  Progress p;
+  const uint64_t limit = s0 + mc.max_epochs * kEpochSampleCount;
+  const bool want_pilot = sec;
+  const bool want_bit_sync = has_b1i(mc.mode) && !mc.host_nh;
+  bool epochs_written = false;
+  uint64_t epochs_written_at = 0;
+  bool done = false;
+  while (!done && h.last_index() < limit) {
+    h.wait_samples(kEpochSampleCount / 4);
+    if (!poll(h, 0, p)) break;
+    const bool pilot = (p.value & LNT_SEQ_CH_STATE_PILOT_CONFIRMED) != 0;
+    const bool nh_valid = (p.value & LNT_SEQ_CH_STATE_NH_VALID) != 0;
+    if (mc.epochs_after_pilot != 0 && pilot && !epochs_written) {
+      const uint32_t value = (mc.mode << LNT_CH_MODE_MODE_SHIFT) |
+                             (mc.epochs_after_pilot << LNT_CH_MODE_EPOCHS_SHIFT) |
+                             LNT_CH_MODE_DUMP_REC_EN | (setup.sym ? LNT_CH_MODE_SYM_EN : 0u);
+      h.write(LNT_CH_MODE(0), value);
+      h.replay.at(h.last_index() + 1, [value](lnt::Track &model) { model.write(LNT_CH_MODE(0), value); });
+      epochs_written = true;
+      epochs_written_at = h.last_index();
+      note("EPOCHS %u written at sample %" PRIu64, mc.epochs_after_pilot, h.last_index());
+    }
+    if (mc.mode == lnt::kModeJoint) {
+      done = p.state == kStateCoherent && epochs_since(h, p.entered) >= kCoherentEpochs;
+    } else {
+      done = p.state == kStatePllLock && p.locked && epochs_since(h, p.locked_from) >= plan.dwell_pll + 2 &&
+             (!want_pilot || pilot) && (!want_bit_sync || nh_valid);
+    }
+    if (epochs_written) {
+      const bool wrapped = !h.meas[0].empty() && h.meas[0].back().header.epoch < 100;
+      done = done && wrapped && epochs_since(h, epochs_written_at) >= 30;
+    }
+  }
+  if (!done) error("channel 0 did not reach its final state within %" PRIu64 " epochs", mc.max_epochs);
+  note("final state %u at sample %" PRIu64 ", %.1f epochs after the start sample", p.state, h.last_index(),
+       double(h.last_index() - s0) / kEpochSampleCount);
+  if (done && mc.fallback == ModeCase::Fallback::kThreshold) run_fallback(h, p, plan);
+  if (done && mc.fallback == ModeCase::Fallback::kB1iPower) run_b1i_loss(h, p, plan);
+
+  h.wait_samples(kEpochSampleCount / 2);
+  h.service();
+  if (done && mc.fallback != ModeCase::Fallback::kThreshold) check_tracking(h);
+  check_records(h, mc, plan);
+
+  // Events of the run, then the interrupt they raised
+  const uint32_t events = raw(h, LNT_SEQ_CH_EVENT(0));
+  note("SEQ_CH_EVENT 0x%02x, SEQ_CH_STATE 0x%08x", events, p.value);
+  if (!(events & LNT_SEQ_CH_EVENT_STATE)) error("SEQ_CH_EVENT 0x%02x without STATE", events);
+  if (events & (LNT_SEQ_CH_EVENT_CODE_LOSS | LNT_SEQ_CH_EVENT_CARRIER_LOSS)) {
+    error("SEQ_CH_EVENT 0x%02x reports a loss of lock", events);
+  }
+  if (done && want_pilot && !(events & LNT_SEQ_CH_EVENT_PILOT)) error("SEQ_CH_EVENT 0x%02x without PILOT", events);
+  if (want_bit_sync != bool(events & LNT_SEQ_CH_EVENT_BIT_SYNC) && (done || !want_bit_sync)) {
+    error("SEQ_CH_EVENT 0x%02x: BIT_SYNC %s expected", events, want_bit_sync ? "is" : "is not");
+  }
+  if (mc.fallback == ModeCase::Fallback::kNone && (events & LNT_SEQ_CH_EVENT_SC_LOSS)) {
+    error("SEQ_CH_EVENT 0x%02x with SC_LOSS", events);
+  }
+  if (want_bit_sync && done) {
+    const uint32_t expected = LNT_DUMP_PHASE_VALID | ((kNhPeriod - mc.epoch_shift % kNhPeriod) % kNhPeriod);
+    const uint32_t seen = h.read(LNT_DUMP_NH_PHASE(0));
+    if (seen != expected) {
+      error("DUMP_NH_PHASE 0x%08x after bit sync, expected 0x%08x for a staging epoch %u ahead of the signal",
+            seen, expected, mc.epoch_shift);
+    }
+    unsigned nh_writes = 0;
+    for (const LoopHarness::PhaseWrite &w : h.phase_writes) nh_writes += w.nh ? 1 : 0;
+    if (nh_writes != 1) error("%u NH phase writes by the sequencer, expected 1", nh_writes);
+  }
+  if (!(raw(h, LNT_SEQ_EVENT_SUMMARY) & 1u)) error("SEQ_EVENT_SUMMARY bit 0 clear with events enabled and set");
+  if (!(raw(h, LNT_IRQ_STATUS) & LNT_IRQ_CHAN_EVENT)) error("IRQ_STATUS.CHAN_EVENT clear after enabled events");
+  h.write(LNT_SEQ_CH_EVENT_EN(0), 0);
+  h.write(LNT_SEQ_CH_EVENT(0), kEventsAll);
+  h.clear_irq(LNT_IRQ_CHAN_EVENT);
+
+  if (mc.epochs_after_pilot != 0) {
+    unsigned long_dumps = 0;
+    for (const lnt::DumpRecord &d : h.replay.dumps(0)) long_dumps += d.epochs == mc.epochs_after_pilot ? 1 : 0;
+    note("%u dump records of %u epochs", long_dumps, mc.epochs_after_pilot);
+    if (long_dumps < 3) error("stimulus: %u integrations of %u epochs", long_dumps, mc.epochs_after_pilot);
+  }
+  const uint32_t late = h.counter(LNT_CNT_LATE_UPDATE);
+  if (late != 0) error("LATE_UPDATE reads %u", late);
+  h.finish({});
+  if (h.replay.matched_dumps(0) < 20) {
+    error("stimulus: only %" PRIu64 " dump records matched", h.replay.matched_dumps(0));
+  }
+  if (h.replay.matched_meas(0) < 10) {
+    error("stimulus: only %" PRIu64 " measurement records matched", h.replay.matched_meas(0));
+  }
+  if (mc.mode == lnt::kModeB1cDataPilot && h.replay.matched_symbols() == 0) {
+    error("stimulus: no symbol record matched");
+  }
+  if (tb.axi.violations() != 0) error("%u AXI4 protocol violations", tb.axi.violations());
+  note("%" PRIu64 " core cycles", tb.cycle);
+}
+
+}  // namespace
+
+// Mode 1 to PLL lock with the NH phase found by bit sync
+LNT_TEST(joint_b1i_legacy, 90000000) {
+  ModeCase mc;
+  mc.mode = lnt::kModeB1iLegacy;
+  mc.host_nh = false;
+  run_mode(tb, mc);
+}
+
+// Mode 2 to PLL lock and a confirmed pilot, with the NH phase from the host
+LNT_TEST(joint_bpsk_like, 40000000) {
+  ModeCase mc;
+  mc.mode = lnt::kModeB1iBpskLike;
+  mc.max_epochs = 80;
+  run_mode(tb, mc);
+}
+
+// Mode 2 bit sync with the staging epoch 10 ahead of the signal, so the NH
+// phase is 10, and a random B1I carrier phase offset
+LNT_TEST(joint_bpsk_bit_sync, 90000000) {
+  ModeCase mc;
+  mc.mode = lnt::kModeB1iBpskLike;
+  mc.host_nh = false;
+  mc.epoch_shift = 10;
+  run_mode(tb, mc);
+}
+
+// Mode 4 to a confirmed pilot, then N = 7 across the frame wrap with symbols
+LNT_TEST(joint_b1c_data_wrap, 50000000) {
+  ModeCase mc;
+  mc.mode = lnt::kModeB1cDataPilot;
+  mc.start_epoch = 17950.3;
+  mc.epochs_after_pilot = 7;
+  mc.max_epochs = 110;
+  run_mode(tb, mc);
+}
+
+// Mode 5 to COHERENT, with the combined delay valid in the records
+LNT_TEST(joint_coherent, 50000000) {
+  ModeCase mc;
+  mc.mode = lnt::kModeJoint;
+  mc.max_epochs = 100;
+  run_mode(tb, mc);
+}
+
+// Mode 5 to COHERENT, then subcarrier loss by threshold, fallback and the retries
+LNT_TEST(joint_fallback, 110000000) {
+  ModeCase mc;
+  mc.mode = lnt::kModeJoint;
+  mc.max_epochs = 100;
+  mc.fallback = ModeCase::Fallback::kThreshold;
+  run_mode(tb, mc);
+}
+
+// Mode 5 to COHERENT, a short loss of B1I power, fallback and a retry back to COHERENT
+LNT_TEST(joint_b1i_loss, 90000000) {
+  ModeCase mc;
+  mc.mode = lnt::kModeJoint;
+  mc.max_epochs = 100;
+  mc.fallback = ModeCase::Fallback::kB1iPower;
+  run_mode(tb, mc);
+}
+
+}  // namespace lnt_tb
