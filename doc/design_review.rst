@@ -77,7 +77,9 @@ plan.
        allows integrations over 10 epochs.
      - loop_unit (a negative wiped pilot sum asks for one half-cycle step
        and confirms at the dump where it applies, a positive one confirms at
-       once). Planned at the top level: sec_phase
+       once), joint_coherent and joint_b1c_data_wrap (make test-long: the
+       pilot confirmed in closed loop at the top level, then integrations
+       past 10 epochs)
    * - R7. With B1C hypotheses half a B1C chip apart, a true delay a quarter
        chip from both neighbors correlates at 0.25 (a 12 dB loss), a side
        hypothesis 0.75 chip away reads the same, and the handoff error could
@@ -88,14 +90,20 @@ plan.
      - Hypotheses every half tick (a quarter of a B1C chip, 80 passes for
        B1C), bin spacing at most 1/(2T) and checked by the registers, and a
        confirmation search on a fresh snapshot before handoff.
-     - Not built yet. Planned: acq_grid
+     - acq_unit (B1C and B1I signals with the true delay midway between
+       hypotheses and the Doppler midway between bins, detected and within
+       tolerance of the truth; STEP_OK and the refusal at every block length
+       and one word over; a sequencer request confirmed on a fresh snapshot
+       with the carried code phase), test_acq_model
    * - R8. The B1I acquisition center was given as +14.322 MHz while B1I sits
        at -14.322 MHz. Mixing moved it to -28.644 MHz, which aliases to
        +3.356 MHz at 8 Msps, so legacy B1I could not be acquired.
      - Serious
      - The center is the signal's baseband frequency, with the sign convention
        of the tracking NCOs.
-     - Not built yet. Planned: acq_b1i_sign
+     - acq_unit (a mode 1 sequencer request searches at center -LOOP_F_SC and
+       finds a B1I signal at -44.85 kHz within 0.3 tick and 250 Hz of the
+       truth)
    * - R9. A second-order DLL at its top bandwidth of 5 Hz needs about 430 ms
        to bring a half-tick error below T_s/2, before any time for FLL
        pull-in, subcarrier lock and ambiguity resolution, so coherent lock in
@@ -104,9 +112,11 @@ plan.
      - PULL_IN always makes one code correction from averaged E-L, applied as
        a slew, and the specification gives an epoch budget per state.
      - pullin_unit (50 seeded trials at 40 dB-Hz from 500 Hz and half a
-       tick, misses printed) fails and is a known issue: 2 of 50 declare PLL
-       lock within 400 epochs. loop_unit runs the same trials at 60 dB-Hz,
-       49 of 50 lock. Planned: lock_trials (target 4, 200 trials)
+       tick, misses printed, with the frequency-pull phase and two code
+       corrections) fails and is a known issue: 44 of 50 declare PLL lock
+       within 400 epochs. make target4 (200 trials per mode): 183 of 200 in
+       mode 3 and 57 of 200 reach COHERENT in mode 5, against 95%. loop_unit
+       runs pull-in trials at 60 dB-Hz, 50 of 50 lock
    * - R10. A phase moved anywhere at the epoch sample needs up to 6 reads per
        channel within the next round, and two channels starting together need
        12, more than the shared code SRAM port gives, so chips would run out.
@@ -131,8 +141,10 @@ plan.
        combined delay of -0.1 T_s at the start of the frame.
      - Minor
      - The combined delay is reduced modulo the 18,000-epoch frame.
-     - Not built yet. Planned: delay_combine (frame wrap and a difference of
-       exactly half a subcarrier chip)
+     - comb_delay_corners (measurement records with c - s exactly half a
+       subcarrier chip and across the frame wrap, against the formula),
+       joint_coherent (make test-long: the combined delay valid in COHERENT
+       and within 0.143 T_s of the signal)
    * - R14. An E-L spacing of 2 chips puts E and L on the correlation zeros in
        lock, and the normalized discriminator becomes noise over noise.
      - Minor
@@ -144,7 +156,11 @@ plan.
      - Minor
      - A pending request bit per channel in lnt_chan_seq holds requests until
        the queue has room.
-     - Not built yet. Planned: reacq_all
+     - seq_unit (a pending request per channel, taken in turn, cancelled on a
+       stop), acq_unit (a channel left waiting while the queue is full),
+       reacq_request (REQ_PENDING and CHAN_EVENT at the top level with the
+       queue full). All 24 channels losing lock at once at the top level is
+       not run yet
    * - R16. A secondary-code SRAM of 65,536 bits holds 36 pilot secondary codes,
        fewer than the 63 PRNs.
      - Minor
@@ -166,7 +182,9 @@ plan.
      - Minor
      - The search keeps a list of peaks with positions and takes the second
        from it, and the model uses the same rule (refined by S6).
-     - Not built yet. Planned: acq_second_peak
+     - acq_unit (two copies of a signal one tick and one bin apart fill one
+       entry and the second peak is below the weaker copy), test_acq_model
+       (the neighbourhood across bins and across the code wrap, tie rules)
    * - R20. The worst record burst during an 800-cycle DMA stall is about 430
        words, close to a 512-entry FIFO.
      - Minor
@@ -180,18 +198,20 @@ plan.
      - Minor
      - Covered by the confirmation search of R7, which bounds it to about
        0.3 tick and 250 Hz.
-     - Not built yet. Planned: acq_confirm, lock_trials
+     - acq_unit (the confirmed B1I result of a sequencer request within 0.3
+       tick and 250 Hz of the truth)
    * - S1. Near 0 Hz apparent Doppler an 8-phase carrier table lets the B1C
        carrier settle up to 1/16 cycle off, because the PLL sees no error
        inside one table step. That biases the subcarrier delay by T_s/8,
        about 1.3 m.
      - Serious
-     - A 32-entry table of 3-bit values, addressed with a specified per-channel
-       LFSR dither that spreads over one table step. The model uses the same
-       table and dither.
-     - zero_doppler (dumps at 0 Hz apparent B1C Doppler bit-exact to the model,
-       which has the dither). The closed-loop bias measurement waits for the
-       loops. The model shows a residual bias of up to about 0.03 cycle.
+     - A 32-entry table of 3-bit values chosen for the means of neighbouring
+       entries, addressed with a specified per-channel LFSR dither that
+       spreads over two table steps. The model uses the same table and dither.
+     - zero_doppler (dumps at 0 Hz apparent B1C Doppler bit-exact to the
+       model) and make carrier-study (parked-carrier bias at most 0.002
+       cycle; the 0 Hz rows of target 3 in closed loop: ratio 1.03 at
+       40 dB-Hz and 1 ms, 1.36 at 50 dB-Hz, against 1.10)
    * - S2. A B1C pilot E-L spacing of 12/16 chip puts E and L at plus and minus
        3/8 chip, beyond the BOC(1,1) zeros at 1/3 chip. The DLL can then settle
        0.1875 chip from the peak, about 55 m.
@@ -208,15 +228,22 @@ plan.
        lnt_dump and lnt_loop report nothing in flight for the channel, then
        initializes their state, fills the prefetch buffers and commits the
        context at the start sample.
-     - restart (the old run's partial sums and a stale commit are in flight).
-       The loop's side waits for lnt_loop.
+     - restart (the old run's partial sums and a stale commit are in flight),
+       restart_in_flight (a channel restarted with lnt_loop state in flight
+       while the other slots carry traffic), and the lnt_loop checker (every
+       row write-back and shadow write after a start carries the new
+       generation)
    * - S4. In BPSK-like mode the subcarrier loop is open and the B1I prompt
        phase is arbitrary. Bit sync on the sign of the prompt fails when the
        prompt sits near quadrature.
      - Serious for BPSK-like mode
      - NH sign changes are taken from Re(P_k conj(P_k-1)) < 0 of consecutive
        complex prompts, and B1I symbols are delivered as complex sums.
-     - Not built yet. Planned: nh_sync_quadrature
+     - loop_unit checks the NH phase that bit sync writes in modes 1, 2 and 5,
+       but with the carrier in phase, so a prompt near quadrature is not
+       reached there. At the top level joint_bpsk_bit_sync (make test-long, a
+       random B1I carrier phase offset) fails before bit sync because carrier
+       lock is lost first, a listed known issue
    * - S5. lnt_nco and lnt_dump could each decide where an integration ends.
        With N = 7 they drift apart at the 18,000-epoch wrap, because
        18,000 = 7 x 2571 + 3.
@@ -224,8 +251,9 @@ plan.
      - lnt_nco alone decides, takes a new N only at a dump, and marks the
        partial sum that closes an integration as last. lnt_dump closes on that
        flag.
-     - n7_wrap (N = 7 across the wrap). A change of N while partial sums are
-       queued is not tested yet.
+     - n7_wrap (N = 7 across the wrap), epochs_change_queued (a change of N
+       while partial sums are queued, applied at a dump), joint_b1c_data_wrap
+       (make test-long: N = 7 with a confirmed pilot across the wrap)
    * - S6. One strong correlation peak, spread over neighboring hypotheses
        and Doppler bins, can fill the four-entry peak list and hide the real
        second peak, so the ratio test passes on a false detection.
@@ -234,4 +262,4 @@ plan.
        kept across all Doppler bins, and a new value replaces the entry of its
        neighborhood only if larger. The second peak is the largest entry
        other than the first.
-     - Not built yet. Planned: acq_peak_spread
+     - acq_unit (the spread pair of peaks rejected), test_acq_model

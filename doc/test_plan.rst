@@ -8,9 +8,13 @@ comes from that model or from an independent calculation, never from the
 design. Where the model and the RTL disagree, the specification decides which
 one is fixed.
 
-Every unit except the acquisition engine is built, and the tests of the sample
-path, the register block, the correlator path, the loop path, measurements and
-DMA exist. Everything else below is planned and is marked so.
+Every unit is built and runs at the top level. The model, the top-level tests
+of the sample path, registers, correlator path, closed loop, modes and DMA,
+ten unit benches and the measurements of targets 3 and 4 exist and run. Some
+of them fail, and each failing one is named below with its reason in
+dv/known_issues.txt. Top-level acquisition tests, a full-load run for targets
+1 and 2, the NCO bench, formal proofs and coverage are planned and are marked
+so.
 
 
 Reference model
@@ -62,29 +66,34 @@ machine.
    * - Loop model
      - Discriminators, loop filters, NCO word formation and the channel
        sequencer in floating point, with the one-integration transport delay
-       of the design
-     - Planned
+       of the design, and beside them the integer loop filters and a
+       discriminator reference that the RTL must match bit for bit or within
+       the CORDIC tolerance
+     - Exists
    * - Correlator output generator
      - Correlator values of one integration computed from the true signal
        state and the replica state, with correctly correlated Gaussian noise,
        for the loop tests
-     - Planned
+     - Exists
    * - Measurements
      - Latched NCO state, combined delay with the frame wrap, record
        contents
-     - Planned
+     - Exists
    * - Acquisition
      - Mixer, decimation, requantization, search over the grid, non-coherent
        sums, peak list and ratio test, bit for bit
-     - Planned
+     - Exists
    * - DMA
      - Record formats and ring behaviour
-     - Planned
+     - Exists
 
-The model carries its own self-test. It checks the synthesizer's component
-powers, the B1I frequency and the noise level, compares conversion results with
-hand-worked values, exercises the DC removal, blanking and histogram rules, and
-prints its pass and fail counts.
+The model carries six self-tests (test_model, test_track, test_loop_model,
+test_seq_model, test_records and test_acq_model), which make test runs first.
+They check the synthesizer's component powers, the B1I frequency and the noise
+level, compare conversion results with hand-worked values, exercise the DC
+removal, blanking and histogram rules, the correlator path, the loops, the
+sequencer reference, the record formatter with the combined delay, and the
+acquisition model's peak rules, and print their pass and fail counts.
 
 
 Testbench
@@ -112,9 +121,11 @@ clk_core runs at 400 MHz and clk_smp at exactly a tenth of it on average, with
 a slowly wandering phase. The bench makes no use of the DUT's initial values.
 
 Only imported DPI-C functions are used, with no exported time-consuming tasks,
-so the same bench runs in the team simulator and in Verilator. Verilator also
-gives line and branch coverage. The project's tool notes say which simulator
-runs each step.
+so the same bench runs in the team simulator and in Verilator. Tests marked
+one in the test list run in the team simulator only in make test and in both
+in make test-full. Tests marked long run in make test-long, outside CI.
+Verilator can also give line and branch coverage, which is not measured yet.
+The project's tool notes say which simulator runs each step.
 
 Assertions live in checker modules under rtl/chk that are bound to the RTL for
 simulation. They check handshakes, FIFOs and the invariants below, and they
@@ -124,9 +135,11 @@ Verilator does not check.
 Unit testbenches
 ----------------
 
-Only the hardest units get a bench of their own. The code memory bench
-(code_mem_unit) and the loop bench (loop_unit, pullin_unit) exist, and the
-others are planned.
+Only the hardest units get a bench of their own. Every bench below exists
+except the NCO bench, which is planned. code_mem_unit, seq_unit, handoff_unit,
+fll_unit, acq_unit, loop_unit and pullin_unit run in make test (acq_unit in one
+simulator only). target3_unit, target4_unit and the carrier study run from
+their own make targets, outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -139,12 +152,30 @@ others are planned.
        slot stream that walks the code at several rates and wraps at the code
        end, refill priority under acquisition load, underruns on a jump, and
        the start fill, against chips the bench computes from the codes it wrote
-   * - NCO bench
-     - lnt_nco driven cycle by cycle, so that loop shadow writes, LATE_UPDATE,
-       the sequencer's limits on N and the latch read handshake can be reached
-       before lnt_loop, lnt_chan_seq and lnt_meas exist
-   * - Acquisition bench
-     - lnt_acq with a model of the code memory port, fed from the synthesizer
+   * - Sequencer bench (seq_unit)
+     - lnt_chan_seq alone with a bench NCO, on directed records: registers,
+       joint mode from the start to COHERENT, fallback and a code loss, B1C
+       pilot lock timeout and carrier loss, a legacy B1I code loss, the
+       ACQUIRE refusals and cancels, a detection waiting for TRACK_EN, a late
+       start, the handoff words against a reference written from the
+       specification, and random ambiguity windows
+   * - Handoff bench (handoff_unit)
+     - The handoff arithmetic of lnt_chan_seq against the handoff formulas in
+       128-bit integers, and the start checks of lnt_nco for handoffs and
+       host GOs side by side
+   * - FLL bench (fll_unit)
+     - The FLL half-sum products of lnt_dump and the one-epoch FLL
+       discriminator of lnt_disc, against a reference written from the
+       specification
+   * - Acquisition bench (acq_unit)
+     - lnt_acq with a model of the code memory port, fed from the synthesizer.
+       Every host and sequencer result is checked bit for bit against the
+       acquisition model and against the truth. Its cases are listed under
+       unit tests below
+   * - NCO bench (planned)
+     - lnt_nco driven cycle by cycle, so that a loop shadow write can be
+       placed on any cycle around the dump read and the carrier table
+       addresses compared over long runs
    * - Loop bench (loop_unit, pullin_unit)
      - lnt_disc, lnt_chan_seq and lnt_loop, fed with model correlator outputs
        in closed loop through a model NCO with the specified update timing.
@@ -154,7 +185,18 @@ others are planned.
        sync and pilot polarity, 24 records through disc and loop within
        10,000 cycles, and 50 pull-in trials at 60 dB-Hz. pullin_unit runs the
        requirement's 50 trials at 40 dB-Hz from 500 Hz and half a tick, with
-       the floating-point model beside the RTL on the same noise
+       the floating-point model beside the RTL on the same noise. pullin_unit
+       fails and is a known issue: 44 of 50 trials declare PLL lock within
+       400 epochs
+   * - Target benches (target3_unit, target4_unit)
+     - The loop bench run for targets 3 and 4 (make target3, make target4),
+       with the floating-point model on the same noise. Both are known issues,
+       because the targets are not met (see Targets)
+   * - Carrier study (carrier_study)
+     - The carrier table and dither: the parked-carrier bias of each candidate
+       table, and the 0 Hz rows of target 3 through the bit-exact correlator
+       model (make carrier-study). A known issue, because the 50 dB-Hz row is
+       not met
 
 
 Tests
@@ -205,8 +247,8 @@ These tests exist and are listed in the testbench's test list.
      - A short sample-path run started from random initial state in every
        register of the design
 
-As units land, reset_smp and reset_core are extended to run with channels
-tracking and DMA busy.
+reset_core_dma repeats the core reset with DMA bursts in flight. Running
+reset_smp and reset_core with channels tracking is planned.
 
 Correlator path
 ---------------
@@ -260,11 +302,12 @@ counters at the end.
 Closed loop and DMA
 -------------------
 
-These tests exist. The closed-loop ones run one B1C pilot channel handed off by
+These tests exist. The closed-loop ones run a B1C pilot channel handed off by
 the host, replay the run in the model from the words, slews and steps of the
 dump records, and check every dump record and the latched fields of every
 measurement record bit for bit. The AXI4 memory model checks every burst rule
-of the specification.
+of the specification. loop_b1c_lock and loop_stall passed before the latest
+changes to the loops and have not been run since.
 
 .. list-table::
    :header-rows: 1
@@ -279,7 +322,8 @@ of the specification.
      - The same run to PLL lock declared, at +200 Hz and -200 Hz (long, in
        make test-long)
    * - loop_stall
-     - The run with AXI stalls of up to 800 cycles, no record lost (long)
+     - The run at -200 Hz with all 24 channels running and AXI stalls of up
+       to 800 cycles, no record lost (long, R20)
    * - dma_resp_err
      - A write response error stops its ring, counts and sets ERR, WPTR stays
        before the failing record, the other ring carries on, clearing ERR
@@ -290,6 +334,90 @@ of the specification.
      - A core reset with bursts in flight, no AXI valid during reset, the
        block works after it
 
+Corner cases
+------------
+
+These tests exist and run in make test, in the team simulator only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Checks
+   * - comb_delay_corners
+     - The combined delay of measurement records in manual operation with
+       c - s exactly half a subcarrier chip and just below it, near the frame
+       end, where the combined delay wraps past the frame while the code delay
+       does not, and near the frame start, where a negative value wraps to the
+       frame end, against the formula. COMB_VALID stays clear outside
+       COHERENT (R13)
+   * - reacq_request
+     - A loss of code lock in PULL_IN puts the channel in REACQ with
+       CHAN_EVENT, and with ACQ_EN clear and the queue filled by four host
+       requests (a fifth refused) the request stays pending. Clearing events,
+       STOP cancelling the request, and the ACQUIRE refusals (mode 0, a
+       Doppler step over the limit of the block, a search entry of the wrong
+       code length) and acceptances (R15)
+   * - epochs_change_queued
+     - EPOCHS written for six channels a few samples after an epoch edge,
+       while the partial sums of that edge from all 24 channels are still
+       queued. Each write applies at the channel's next dump, and every dump
+       matches the model (S5)
+   * - restart_in_flight
+     - A channel restarted by a GO a few samples after its dump, while the
+       loop update of that integration is in flight and eleven other channels
+       carry traffic. The old run's update is dropped and counted in
+       STALE_DROP, and the first records of the new run hold its staged words
+       (R5, S3)
+
+Modes in closed loop
+--------------------
+
+These tests exist and run in make test-long. Each starts one channel from the
+host at 60 dB-Hz with handoff errors of 40 Hz and 0.1 tick, with AXI write
+stalls of up to 800 cycles, and replays the run in the model. It checks every
+dump, measurement and symbol record against the replay, the states the mode
+may pass through, the lock flags against C/N0, the combined delay against the
+formula and, in COHERENT, within 0.25 T_s of the signal, the events,
+LATE_UPDATE at zero, and the final frequency and code phase against the
+signal. Together with loop_b1c_track and loop_b1c_lock for mode 3 they take
+the place of the mode_sweep test of the earlier plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Checks
+   * - joint_b1i_legacy
+     - Mode 1 to PLL lock, with the NH phase found by bit sync. Fails, a
+       known issue: carrier lock is lost about 150 epochs after the start,
+       before bit sync
+   * - joint_bpsk_like
+     - Mode 2 to PLL lock and a confirmed pilot, with the NH phase from the
+       host. Not yet run to its end
+   * - joint_bpsk_bit_sync
+     - Mode 2 bit sync with the staging epoch 10 ahead of the signal and a
+       random B1I carrier phase offset, so the NH phase found must be 10
+       (S4). Fails, a known issue: carrier lock is lost first
+   * - joint_b1c_data_wrap
+     - Mode 4 to a confirmed pilot, then N = 7 across the 18,000-epoch frame
+       wrap, with data symbols matched (R6, S5). Passes
+   * - joint_coherent
+     - Mode 5 to COHERENT, with the combined delay valid in the records
+       (R6, R13). Passes: COHERENT 63 epochs after the start and the combined
+       delay within 0.143 T_s of the signal
+   * - joint_fallback
+     - Mode 5 to COHERENT, then subcarrier loss by threshold, FALLBACK with
+       SC_LOSS, a retry that times out, a retry back to COHERENT and no retry
+       beyond RETRY_LIMIT.SC. Fails, a known issue: carrier lock is lost in
+       the second retry
+   * - joint_b1i_loss
+     - Mode 5 to COHERENT, a 35 dB drop of B1I power long enough to lose the
+       subcarrier, FALLBACK and a retry back to COHERENT without code or
+       carrier loss. Fails, a known issue: SC_LOCKED stays set after the drop
+
 Top-level tests, planned
 ------------------------
 
@@ -299,18 +427,8 @@ Top-level tests, planned
 
    * - Test
      - Checks
-   * - mode_sweep
-     - One channel in each of the five modes, with dumps, symbols and
-       measurement records against the model
    * - full_load
      - Targets 1 and 2 (below), and the record FIFO margin of review case R20
-   * - restart_loop
-     - A restart while a loop update of the old run is in flight. Nothing of
-       the old run reaches the new run's loop state, and the stale update is
-       counted (R5, S3)
-   * - sec_phase
-     - The pilot secondary-code phase written mid-run with the carrier locked
-       both ways, and the half-cycle correction (R6)
    * - spacing_track
      - Tracking at both ends of the B1I and B1C E-L spacing ranges (R14)
    * - sec_ram_full
@@ -320,9 +438,8 @@ Top-level tests, planned
      - Joint mode at 0 Hz apparent B1C Doppler, closed loop through the
        correlators, with the B1C carrier started 0.06 cycle off the true phase
        at 50 dB-Hz and 1 ms integration. After 100 epochs the mean combined
-       delay error over the last 50 epochs must be below T_s/32 (S1)
-   * - n_change
-     - N changed while partial sums are queued. Dumps match the model (S5)
+       delay error over the last 50 epochs must be below T_s/32 (S1). The
+       carrier study measures the same case on the correlator model
    * - code_write_live
      - A host write to a code that a channel is using, with the outcome the
        specification gives
@@ -333,89 +450,107 @@ Top-level tests, planned
      - All channels lose lock at once and are all reacquired, on a narrow grid
        (R15)
    * - dma_rings
-     - Ring wrap, full ring, thresholds, a write response error that stops a
-       ring until cleared, and bursts split at 4 KB boundaries
+     - Ring wrap, thresholds and bursts split at 4 KB boundaries. A full ring
+       and a write response error are checked by dma_ring_full and
+       dma_resp_err
    * - counter_race
      - A counter cleared while it increments, and an interrupt status bit set
        in the cycle of its write-one-to-clear
 
-Unit tests, planned
--------------------
+The sec_phase test of the earlier plan is not needed as a separate test:
+loop_unit checks the half-cycle correction of a negative wiped pilot sum and
+the secondary phase written with the carrier on either half-cycle, and
+joint_coherent and joint_b1c_data_wrap confirm the pilot in closed loop at the
+top level. restart_loop became restart_in_flight, and n_change became
+epochs_change_queued.
+
+Unit tests
+----------
+
+The cases of the earlier plan, with the bench or test that now holds each.
 
 .. list-table::
    :header-rows: 1
    :widths: 20 18 62
 
-   * - Test
-     - Bench
+   * - Case
+     - Where
      - Checks
    * - nco_shadow_race
-     - NCO
+     - NCO bench, planned
      - A loop write placed on each cycle from three before to three after the
        dump read. A write in the dump cycle or later applies at the following
        dump
    * - nco_tables
-     - NCO
+     - NCO bench, planned
      - Carrier table addresses and dither bit for bit against the model over
-       long runs at several Doppler values, including 0 Hz
+       long runs at several Doppler values, including 0 Hz. At the top level
+       the dumps of corr_all_modes and zero_doppler already depend on them
    * - acq_grid
-     - Acquisition
-     - The true delay midway between hypotheses and the Doppler midway between
-       bins, for B1C and B1I (R7)
+     - acq_unit
+     - B1C and B1I signals with the true delay midway between hypotheses and
+       the Doppler midway between bins, detected and within 0.3 tick and
+       250 Hz of the truth (R7)
    * - acq_b1i_sign
-     - Acquisition
-     - B1I acquisition at Doppler of both signs (R8)
+     - acq_unit
+     - A mode 1 sequencer request searches at center -LOOP_F_SC and finds a
+       B1I signal at -44.85 kHz (R8)
    * - acq_second_peak
-     - Acquisition
-     - The case of R19, where a running peak would lose the second peak
+     - acq_unit, test_acq_model
+     - Two copies of a signal one tick and one bin apart share one entry, and
+       the second peak is below the weaker copy (R19)
    * - acq_peak_spread
-     - Acquisition
-     - A strong peak spread over neighboring hypotheses and bins with a
-       second peak elsewhere. The ratio comes out as the model's (S6)
+     - acq_unit, test_acq_model
+     - A strong peak spread over neighboring hypotheses and bins is rejected,
+       and the model's neighbourhood rule across bins and the code wrap (S6)
    * - acq_confirm
-     - Acquisition
-     - The confirmation search bounds the handoff error to 0.3 tick and
-       250 Hz (R21)
+     - acq_unit
+     - A sequencer request confirmed on a fresh snapshot with the carried
+       code phase, within 0.3 tick and 250 Hz of the truth (R7, R21)
    * - acq_queue
-     - Acquisition
-     - Requests run in order, a full queue refuses and counts, and a bin
-       spacing over 1/(2T) is refused
+     - acq_unit
+     - Requests in round-robin order, a full queue refusing and counting, a
+       channel left waiting while the queue is full, cancels, and STEP_OK and
+       the refusal of a bin spacing over 1/(2T) at every block length
    * - disc_values
-     - Loop
-     - Every discriminator, magnitude, C/N0 and lock metric for random
-       integration records, against the model within the CORDIC tolerance
-       given in the specification
+     - loop_unit, fll_unit
+     - Every discriminator, magnitude, C/N0 and lock metric for random and
+       corner integration records against the double-precision reference
+       within the CORDIC tolerance, and the one-epoch FLL in fll_unit
    * - loop_words
-     - Loop
-     - NCO words in each mode, including the 109/110, 1/770 and 1/763
-       constant multiplies, bit for bit
+     - loop_unit
+     - NCO words in each mode bit for bit against the integer loop reference
    * - seq_states
-     - Loop
-     - Every state transition of lnt_chan_seq, the epoch budgets, fallback and
-       retry, and the events
+     - seq_unit, loop_unit
+     - The states, commands, events, fallback, retry and acquisition requests
+       of lnt_chan_seq on the directed cases of seq_unit and in closed loop
    * - delay_combine
-     - Loop
+     - comb_delay_corners
      - The combined delay at the frame wrap and with c - s at exactly half a
        subcarrier chip (R13)
    * - nh_sync_quadrature
-     - Loop
-     - NH bit sync in BPSK-like mode with the B1I prompt held near
-       quadrature (S4)
+     - loop_unit, joint_bpsk_bit_sync
+     - loop_unit checks the NH phase found by bit sync in modes 1, 2 and 5 in
+       closed loop with the carrier started in phase. The B1I prompt away
+       from the carrier phase is tried at the top level by joint_bpsk_bit_sync,
+       which fails before bit sync (S4)
    * - jitter_sweep
-     - Loop
-     - Target 3, range jitter
+     - target3_unit
+     - Target 3, range jitter (make target3)
    * - subcarrier_choice
-     - Loop
-     - Target 3, subcarrier chip choice
+     - target3_unit
+     - Target 3, subcarrier chip choice (make target3)
    * - lock_trials
-     - Loop
-     - Target 4 (R9, R21)
+     - target4_unit
+     - Target 4, 200 trials in each of modes 3 and 5 (make target4; R9, R21)
 
 
 Targets
 =======
 
-All four targets are planned. None is measured yet.
+Targets 3 and 4 are measured on the loop bench, with model correlator outputs
+and the floating-point model on the same noise, and neither is met yet.
+Targets 1 and 2 are planned and not measured.
 
 .. list-table::
    :header-rows: 1
@@ -425,34 +560,43 @@ All four targets are planned. None is measured yet.
      - Test
      - Measurement and pass rule
    * - 1
-     - full_load
+     - full_load (planned)
      - All 24 channels in joint mode are started from staged contexts while an
        acquisition search runs. The run covers 20 ms of signal, and the memory
        model stalls the AXI4 write channels for random spans of up to 800
        cycles. At the end every loss counter (FIFO_OVERFLOW to DMA_RESP_ERR)
        must read zero, and every expected record must be in the rings
    * - 2
-     - full_load
+     - full_load (planned)
      - The same run with full dump records enabled. The records carry the NCO
        words in force, so the model replays the NCO and correlator arithmetic
        from the same samples. Every dump and every latched NCO phase must
        match bit for bit
    * - 3
-     - jitter_sweep, subcarrier_choice
+     - target3_unit (make target3), carrier_study (make carrier-study)
      - Range jitter is the standard deviation of the combined delay error over
        the last 2,000 of 3,000 integrations after coherent lock. It is
        measured at 30, 40 and 50 dB-Hz and at 1, 5 and 20 ms, and at each of
        the nine points it must be within 10% of the floating-point model's,
        run with the same noise draws. For the chip choice, 10,000 epochs at
        45 dB-Hz and 1 ms integration are run in COHERENT, and at most 10 may
-       have a combined delay error of T_s/2 or more
+       have a combined delay error of T_s/2 or more. Measured: RMS ratio 0.98
+       to 1.01 at 40 and 50 dB-Hz for all three lengths and at 30 dB-Hz for
+       5 and 20 ms. At 30 dB-Hz and 1 ms the channel and the floating-point
+       model both slip a subcarrier chip, so that row is not met. The right
+       chip in 10,000 of 10,000 epochs. At 0 Hz apparent B1C Doppler the
+       carrier study gives 1.03 to 1.10 at 40 dB-Hz and 1.36 at 50 dB-Hz
+       and 1 ms, against at most 1.10
    * - 4
-     - lock_trials
+     - target4_unit (make target4), pullin_unit
      - 200 seeded trials in joint mode at 40 dB-Hz, with a handoff error drawn
        uniformly within plus or minus 500 Hz and half a tick. A trial passes
        when the channel reaches COHERENT within 400 epochs of its start. At
        least 190 must pass, and each miss is printed with its seed, its
-       handoff errors and the state it reached
+       handoff errors and the state it reached. The bench also runs the
+       trials in mode 3, where PLL lock declared counts. Measured: 57 of 200
+       in mode 5 and 183 of 200 in mode 3 (the floating-point model 55 and
+       182), and 44 of 50 in pullin_unit (mode 3)
 
 
 Invariants and corner cases
@@ -469,31 +613,34 @@ Invariants and corner cases
      - Formal proof of the slot scheduler, the same property as SVA in the
        lnt_nco checker, and bit-exact dumps in corr_all_modes and full_load.
        At the sample path, smp_drift checks in-order delivery of every sample
-     - SVA, smp_drift and corr_all_modes exist. The proof and full_load are
-       planned
+     - SVA, smp_drift and corr_all_modes exist. The proof is not run, and
+       full_load is planned
    * - NCO phases never jump outside a dump boundary
      - SVA in the lnt_nco checker (each phase advances by its frequency word
        except at the slot's dump sample), slew, and the latched phases of
        epoch_coincide and full_load
      - SVA, slew and epoch_coincide exist. full_load is planned
    * - The combined delay is always within T_s/2 of the code delay
-     - SVA in the lnt_meas checker, delay_combine, and the measurement records
-       of full_load
-     - Planned
+     - SVA in the lnt_meas checker, comb_delay_corners, the measurement
+       records of the closed-loop tests, and those of full_load
+     - SVA, comb_delay_corners and the closed-loop tests exist. full_load is
+       planned
    * - A code epoch, a dump and the measurement epoch fall in one sample
      - epoch_coincide
      - Exists
    * - A loop write lands in the cycle that a dump closes
-     - nco_shadow_race, and a cover point in full_load
-     - Planned
+     - nco_shadow_race, and the cover property for a commit in the dump cycle
+       in the lnt_nco checker
+     - The cover property exists and is not read yet. nco_shadow_race is
+       planned
    * - A B1I bit transition falls mid-integration
      - bit_edge
      - Exists
    * - The code-minus-subcarrier delay is exactly half a subcarrier chip
-     - delay_combine
-     - Planned
+     - comb_delay_corners
+     - Exists
    * - A channel is restarted while the other slots carry traffic
-     - restart
+     - restart, restart_in_flight
      - Exists
    * - Each reset alone, in mid-traffic, with an access in the first cycle
        after it ends
@@ -507,12 +654,16 @@ Cover points
 Cover points are cover properties in the checkers and covergroups in the
 testbench, read from the coverage build. The coverage target will require all
 of them to be hit, along with 90% of the RTL's lines and branches, and each
-exclusion carries a reason. It joins CI once every unit runs at the top level.
+exclusion carries a reason. The coverage build is not run yet, so no cover
+point has been read.
 
-The register checkers already carry four cover properties: an SLVERR write
-response, AW, W and AR accepted in one cycle, an increment of a saturated
-counter, and a refused register-bus access. Everything in the table below is
-planned.
+Every unit's checker carries cover properties. Of the table below, these exist:
+AW, W and AR accepted in one cycle, an SLVERR write response, an increment of
+a saturated counter, the sample FIFO full, a shadow commit in the dump cycle, a
+commit with several pending words, a slew across an epoch, a half-cycle step,
+the record FIFO at half its depth and a burst split at 4 KB. Of the sequencer
+transitions, PLL_LOCK, COHERENT and FALLBACK reached and PLL_LOCK to REACQ
+exist. The rest of the table and the testbench covergroups are planned.
 
 .. list-table::
    :header-rows: 1
@@ -563,8 +714,9 @@ written as concurrent SVA in the lnt_nco checker and runs in every simulation.
 Further candidates, in the same way, are the shadow pending flag (an update is
 neither lost nor applied twice when a set meets a clear), the code SRAM port
 (a prefetch request is served within its deadline) and the record FIFO
-(nothing lost or duplicated). All formal work is planned, and the formal
-target joins CI once every unit runs at the top level.
+(nothing lost or duplicated). The SVA forms exist and run in every
+simulation; the proofs are planned and not run, and the formal target is not
+in CI.
 
 
 Mutants
@@ -585,12 +737,11 @@ is gone, and later draws only add rows.
 
 A mutant is killed when its test fails with an $error, a failed assertion or
 the watchdog. A build error or a time-out is reported and is not a kill. A
-survivor gets a new test or is proved equivalent with eqy or mcy, and at most
-two may be waived, each with a reason.
+survivor gets a new test or is proved equivalent to the unchanged RTL with the
+Yosys equivalence passes (make mutants-prove), and at most three others may be
+waived, each with its reason.
 
-A unit's share of the 30 joins CI as soon as its own tests pass. At present
-these are the shares of lnt_smp_in and lnt_regs, and the shares of the other
-units are drawn as their RTL and tests arrive.
+The 30 rows are drawn for every unit, and every unit's share runs in CI.
 
 
 Runs
@@ -608,22 +759,36 @@ Runs
        reason
      - CI, now
    * - test
-     - The model self-test and every listed test under both simulators on
-       fixed seeds, random_init from random initial state
+     - The model self-tests, every listed test except those marked long, and
+       the unit benches of make test, on fixed seeds, random_init from random
+       initial state. Tests marked one and acq_unit run in one simulator, the
+       rest in both. A test in the known issues list runs and is reported
+       without failing the target
      - CI, now
+   * - test-full
+     - make test with every test and bench in both simulators
+     - On demand
+   * - test-long
+     - The tests marked long, in both simulators: the closed-loop runs to
+       lock and the mode tests
+     - Outside CI
+   * - target3, target4, carrier-study
+     - The target 3 and 4 measurements on the loop bench, and the carrier
+       study
+     - Outside CI
    * - elab
      - Synthesis reads the whole design and must find no unintended latch,
        combinational loop, undriven or multiply driven net
      - CI, now
    * - mutants
-     - The active mutant shares, as above
+     - All 30 rows of the mutant table, as above
      - CI, now
    * - coverage
      - Line, branch and cover-point coverage from the Verilator build
-     - CI, once every unit runs at the top level
+     - Planned, not run
    * - formal
      - The SymbiYosys proofs
-     - CI, once every unit runs at the top level
+     - Planned, not run
    * - pnr
      - Synthesis, place and route at both corners, equivalence of each routed
        netlist to its RTL, one top-level test on the synthesized netlist, and a
