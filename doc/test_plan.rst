@@ -396,7 +396,7 @@ the place of the mode_sweep test of the earlier plan.
        before bit sync
    * - joint_bpsk_like
      - Mode 2 to PLL lock and a confirmed pilot, with the NH phase from the
-       host. Not yet run to its end
+       host. Passes (15.3 million core cycles)
    * - joint_bpsk_bit_sync
      - Mode 2 bit sync with the staging epoch 10 ahead of the signal and a
        random B1I carrier phase offset, so the NH phase found must be 10
