@@ -2883,8 +2883,10 @@ begins. Block i covers ``g = 8000 T i`` to ``8000 T (i + 1) - 1`` for i from 0 t
    m_h,i = min((Re(A_h,i)^2 + Im(A_h,i)^2) >> 10, 2^32 - 1)
    V_h   = sum over i of m_h,i, saturating at 2^32 - 1
 
-One bin and one pass take about 32,768 cycles, so a search of 201 bins takes
-about 0.13 s for B1I and about 1.3 s for B1C.
+A pass replays the groups of its coherent blocks only (32,000 for T of 1, 2 or
+4 ms, 24,000 for 3 ms), so one bin and one pass take about 32,000 cycles at
+T = 1 ms, and a search of 201 bins takes about 0.13 s for B1I and about 1.3 s
+for B1C.
 
 The bin spacing must not exceed 1/(2T), or a signal midway between bins can be
 lost. The limits in carrier words are:
@@ -3004,10 +3006,10 @@ and both carrier phases are 0. W_K is unsigned here, and sample indices are
 added and subtracted modulo 2^48. The 2 moves the result from the middle of a
 five-sample group to its first sample. The handoff clears the VALID bits of
 both phase registers. The remaining error is about 0.3 tick and 250 Hz, within
-the plus or minus half a tick and 500 Hz that pull-in absorbs. In mode 1 the B1I NH
-code changes sign inside coherent blocks that are not aligned to the code
-epoch. This flattens the Doppler response over a few hundred hertz, so the B1I
-Doppler error can approach 500 Hz.
+the plus or minus half a tick and 500 Hz that pull-in absorbs. On B1I an NH transition
+inside a coherent block can move the peak by up to about one bin step, or hide
+it when the epoch edges fall mid-block, so a mode 1 handoff can be up to about
+500 Hz off and a search may need a retry.
 
 The mode of the handoff is ``CH_MODE.MODE`` when the handoff is computed, the
 one the search and the start also read. Handoffs are computed one at a time,

@@ -306,8 +306,9 @@ These tests exist. The closed-loop ones run a B1C pilot channel handed off by
 the host, replay the run in the model from the words, slews and steps of the
 dump records, and check every dump record and the latched fields of every
 measurement record bit for bit. The AXI4 memory model checks every burst rule
-of the specification. loop_b1c_lock and loop_stall passed before the latest
-changes to the loops and have not been run since.
+of the specification. loop_b1c_lock passes on the present loops (36 million
+core cycles); loop_stall passed before the latest changes to the loops and has
+not been run since.
 
 .. list-table::
    :header-rows: 1

@@ -95,16 +95,17 @@ and are reported as known issues without failing `make test`.
 
 | result | make target |
 |---|---|
-| 6 model self-tests, 27 top-level tests (14 of them in the simulator only) and 7 unit testbenches (acq_unit in Verilator only): @@TESTS@@ | `make test` |
-| loop_b1c_lock and loop_stall (one B1C pilot channel to PLL lock, every record bit-exact, the second with AXI stalls of up to 800 cycles) passed in the simulator before this round's changes; joint_coherent (mode 5 from a host start to COHERENT 63 epochs after the start, combined delay valid and within 0.143 T_s of the signal), joint_b1c_data_wrap (pilot confirmed in closed loop, N = 7 across the frame wrap, symbols matched) and joint_bpsk_like pass; joint_b1i_legacy, joint_bpsk_bit_sync, joint_fallback and joint_b1i_loss fail (known issues below); each run is 30 to 63 million core cycles, 15 to 25 minutes in the simulator | `make test-long` |
+| 6 model self-tests, 29 top-level tests (19 of them in the simulator only) and 7 unit testbenches (acq_unit in Verilator only): @@TESTS@@ | `make test` |
+| loop_b1c_lock (one B1C pilot channel to PLL lock, every record bit-exact) passes in the simulator; loop_stall (the same with AXI stalls of up to 800 cycles) passed before this round's changes and was not rerun; joint_coherent (mode 5 from a host start to COHERENT 63 epochs after the start, combined delay valid and within 0.143 T_s of the signal), joint_b1c_data_wrap (pilot confirmed in closed loop, N = 7 across the frame wrap, symbols matched) and joint_bpsk_like pass; joint_b1i_legacy, joint_bpsk_bit_sync, joint_fallback and joint_b1i_loss fail (known issues below); each run is 30 to 63 million core cycles, 15 to 25 minutes in the simulator | `make test-long` |
 | loop path: 24 records presented in the same cycle are all committed within 1,207 core cycles (the limit is 10,000); lnt_disc takes 16 cycles per record and lnt_loop 47 to 50 | `make test` (loop_unit) |
 | target 4 (at least 95% of 200 trials in coherent lock within 400 epochs from 500 Hz and half a tick at 40 dB-Hz): mode 3 183 of 200 (91.5%, median 190 epochs), mode 5 57 of 200 reach COHERENT (28.5%); the floating-point model 182 and 55. 44 of 50 in pullin_unit (mode 3) | `make target4`, `make test` (pullin_unit) |
 | target 3 (range jitter within 10% of the floating-point model): RTL to model RMS ratio 0.98 to 1.01 at 40 and 50 dB-Hz for 1, 5 and 20 ms and at 30 dB-Hz for 5 and 20 ms; at 30 dB-Hz and 1 ms both lose the subcarrier chip. The right subcarrier chip in 10,000 of 10,000 epochs at 45 dB-Hz (target 99.9%) | `make target3` |
 | target 3 at 0 Hz apparent B1C Doppler through the bit-exact correlators, against an exact wipe-off: RMS ratio 1.03 at 40 dB-Hz and 1 ms, 1.07 at 5 ms, 1.10 at 20 ms, 1.36 at 50 dB-Hz and 1 ms (target 1.10); parked-carrier bias at most 0.002 cycle (0.027 with the previous table) | `make carrier-study` |
 | acquisition: every host and sequencer result of acq_unit bit-exact to the model and within 0.3 tick and 250 Hz of the truth; one bin and pass take 32,038 to 32,332 cycles, so a full plus or minus 50 kHz search of 201 bins takes 0.134 s for B1I (8 passes) and 1.29 s for B1C (80 passes) at 400 MHz | `make test` (acq_unit) |
+| acquisition at the top level: host searches bit-exact to the model with the refusal counters, ACQ_DONE and the interrupt (acq_host); a B1C search beside 24 joint-mode channels with every loss and overflow counter at zero (acq_load); one B1I bin of 8 passes takes 256,118 cycles and one B1C bin of 80 passes 2,560,408, so a full plus or minus 50 kHz search of 201 bins takes 0.133 s for B1I and 1.29 s for B1C (acq_time); search, handoff and PLL lock for one B1I and one B1C channel started by ACQUIRE, handoffs 204 Hz and 39 Hz off (acq_acquire_lock) | `make test` (acq_host, acq_load), `make test-long` (acq_time, acq_acquire_lock) |
 | full-size synthesis at the ASAP7 slow corner: 792,321 cells (190,774 registers, 38 fakeram7_2048x39, 98 fakeregfile_128x64), 270,290 um2 (standard cells 115,875 um2); clk_core misses 400 MHz by 604 ps at ideal clocks (618 failing endpoints) and by 38 ps by the layout estimate; clk_smp meets with 2,295 ps to spare; 200 s | `make synth` |
 | synthesis lint of `lnt_top`: 0 errors, 0 warnings | `make elab` |
-| @@MUTANTS@@ | `make mutants` |
+| 30 mutant rows over all twelve units, all in CI: 26 killed, M020 proved equivalent, 3 survivors waived with their reasons in the table (M010 and M031 equivalent by inspection, M015 on the partial-sum loss path) | `make mutants` |
 | M020 proved equivalent to the unchanged RTL, from reset, with the Yosys equivalence passes | `make mutants-prove` |
 | lint clean on both RAM views, every waiver with a reason | `make lint` |
 | the macro view of the RAM wrappers matches the flop model on random traffic in both simulators | `make ram-views` |
@@ -124,9 +125,9 @@ Coverage, formal proofs and layout are not run yet.
 | The model-checking stage of `dv/mutants/prove.py` has never run on a row | M020 was proved without it; M010 and M031 stay waived by inspection because their proofs did not finish |
 | The formal proof of the slot scheduler's exactly-once delivery is not run | the property exists as SVA in the `lnt_nco` checker only |
 | Line and branch coverage is not measured | planned with the block complete |
-| A CI run from a clean clone takes @@CITIME@@ | @@CIREASON@@ |
+| A CI run from a clean clone took 33 minutes on 8 cores while other jobs loaded the machine (load average about 30), over the 10-minute aim | make test runs 58 results and builds the top level and seven unit benches in Verilator, and the 30 mutant rows rerun a test each; the tests of a million core cycles or more already run in one simulator only |
 | `CODE_STATUS.HOST_WAITING` never reads 1 | host accesses run one at a time, so none waits when the status is read |
-| Acquisition tests at the top level (search, handoff and tracking, reacquisition after an outage, all 24 channels reacquired, acquisition beside 24 tracking channels) are @@ACQTOP@@ | @@ACQTOPREASON@@ |
+| acq_reacq fails: a mode 1 channel handed off again after an outage pulls in but never declares PLL lock, its word drifting about 0.5 Hz per epoch; acq_reacq_all (all 24 channels lose lock and are reacquired) was run once with too short a pull-in dwell and has not been rerun | the first looks like the B1I-DLL carrier loss above; the second takes about 116 million core cycles |
 | Detection at 35 dB-Hz from one 4 ms snapshot is not reliable, so acq_unit asserts detection at 45 dB-Hz and checks 35 dB-Hz bit for bit only; a LOOP_F_TICK change during a search and a cancel in the last cycles of a replay are not covered | the peak and the second peak are about equal at 35 dB-Hz in the model |
 | The acquisition replica advances at most one hypothesis per group, so LOOP_F_TICK must stay below 429,496,730 (about twice the nominal rate) | the specified replay formula allows more |
 | An epoch flag that reaches `lnt_nco` while its latch banks are still being filled or copied is ignored without a MEAS_OVERRUN count | the latch banks do not report it to `lnt_meas`; epochs at least 1,000 samples apart never meet it |
