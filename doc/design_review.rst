@@ -242,8 +242,7 @@ plan.
      - loop_unit checks the NH phase that bit sync writes in modes 1, 2 and 5,
        but with the carrier in phase, so a prompt near quadrature is not
        reached there. At the top level joint_bpsk_bit_sync (make test-long, a
-       random B1I carrier phase offset) fails before bit sync because carrier
-       lock is lost first, a listed known issue
+       random B1I carrier phase offset) finds the NH phase
    * - S5. lnt_nco and lnt_dump could each decide where an integration ends.
        With N = 7 they drift apart at the 18,000-epoch wrap, because
        18,000 = 7 x 2571 + 3.

@@ -392,28 +392,32 @@ the place of the mode_sweep test of the earlier plan.
    * - Test
      - Checks
    * - joint_b1i_legacy
-     - Mode 1 to PLL lock, with the NH phase found by bit sync. Fails, a
-       known issue: carrier lock is lost about 150 epochs after the start,
-       before bit sync
+     - Mode 1 to PLL lock, with the NH phase found by bit sync. Passes with
+       the 50-epoch pull-in dwell (with 20 epochs the pull-in PLL was not yet
+       locked and the lock loop rang until it lost lock)
    * - joint_bpsk_like
      - Mode 2 to PLL lock and a confirmed pilot, with the NH phase from the
-       host. Passes (15.3 million core cycles)
+       host. Passed with the earlier 20-epoch pull-in dwell (15.3 million
+       core cycles), not rerun
    * - joint_bpsk_bit_sync
      - Mode 2 bit sync with the staging epoch 10 ahead of the signal and a
        random B1I carrier phase offset, so the NH phase found must be 10
-       (S4). Fails, a known issue: carrier lock is lost first
+       (S4). Passes
    * - joint_b1c_data_wrap
      - Mode 4 to a confirmed pilot, then N = 7 across the 18,000-epoch frame
-       wrap, with data symbols matched (R6, S5). Passes
+       wrap, with data symbols matched (R6, S5). Passed with the earlier
+       20-epoch pull-in dwell, not rerun
    * - joint_coherent
      - Mode 5 to COHERENT, with the combined delay valid in the records
-       (R6, R13). Passes: COHERENT 63 epochs after the start and the combined
-       delay within 0.143 T_s of the signal
+       (R6, R13). Passes; with the earlier 20-epoch dwell COHERENT came 63
+       epochs after the start and the combined delay was within 0.143 T_s of
+       the signal
    * - joint_fallback
      - Mode 5 to COHERENT, then subcarrier loss by threshold, FALLBACK with
        SC_LOSS, a retry that times out, a retry back to COHERENT and no retry
-       beyond RETRY_LIMIT.SC. Fails, a known issue: carrier lock is lost in
-       the second retry
+       beyond RETRY_LIMIT.SC. Lost carrier lock in the second retry with the
+       20-epoch dwell; the rerun with 50 epochs is a listed known issue until
+       it ends
    * - joint_b1i_loss
      - Mode 5 to COHERENT, a 35 dB drop of B1I power long enough to lose the
        subcarrier, FALLBACK and a retry back to COHERENT without code or
@@ -533,8 +537,8 @@ The cases of the earlier plan, with the bench or test that now holds each.
      - loop_unit, joint_bpsk_bit_sync
      - loop_unit checks the NH phase found by bit sync in modes 1, 2 and 5 in
        closed loop with the carrier started in phase. The B1I prompt away
-       from the carrier phase is tried at the top level by joint_bpsk_bit_sync,
-       which fails before bit sync (S4)
+       from the carrier phase is checked at the top level by
+       joint_bpsk_bit_sync, which passes (S4)
    * - jitter_sweep
      - target3_unit
      - Target 3, range jitter (make target3)

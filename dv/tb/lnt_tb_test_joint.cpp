@@ -50,9 +50,13 @@ struct ModeCase {
   uint64_t max_epochs = 200;
 };
 
+// Short dwells keep the runs short, except PULL_IN: the 40 Hz second-order
+// pull-in PLL settles in about 19 ms, so PULL_IN must last several of those to
+// leave the carrier phase-locked from a 40 Hz handoff error. With 20 epochs the
+// lock loop entered PLL_LOCK 10 to 15 Hz off and rang until it lost lock.
 SequencerPlan mode_plan() {
   SequencerPlan plan;
-  plan.dwell_pullin = 20;
+  plan.dwell_pullin = 50;
   plan.dwell_pll = 6;
   plan.loss_count = 40;
   plan.pll_lock_thr = 13107;  // 0.4
@@ -448,27 +452,27 @@ LNT_TEST(joint_b1c_data_wrap, 50000000) {
 }
 
 // Mode 5 to COHERENT, with the combined delay valid in the records
-LNT_TEST(joint_coherent, 50000000) {
+LNT_TEST(joint_coherent, 60000000) {
   ModeCase mc;
   mc.mode = lnt::kModeJoint;
-  mc.max_epochs = 100;
+  mc.max_epochs = 130;
   run_mode(tb, mc);
 }
 
 // Mode 5 to COHERENT, then subcarrier loss by threshold, fallback and the retries
-LNT_TEST(joint_fallback, 110000000) {
+LNT_TEST(joint_fallback, 130000000) {
   ModeCase mc;
   mc.mode = lnt::kModeJoint;
-  mc.max_epochs = 100;
+  mc.max_epochs = 130;
   mc.fallback = ModeCase::Fallback::kThreshold;
   run_mode(tb, mc);
 }
 
 // Mode 5 to COHERENT, a short loss of B1I power, fallback and a retry back to COHERENT
-LNT_TEST(joint_b1i_loss, 90000000) {
+LNT_TEST(joint_b1i_loss, 100000000) {
   ModeCase mc;
   mc.mode = lnt::kModeJoint;
-  mc.max_epochs = 100;
+  mc.max_epochs = 130;
   mc.fallback = ModeCase::Fallback::kB1iPower;
   run_mode(tb, mc);
 }

@@ -95,8 +95,8 @@ and are reported as known issues without failing `make test`.
 
 | result | make target |
 |---|---|
-| 6 model self-tests, 29 top-level tests (19 of them in the simulator only) and 7 unit testbenches (acq_unit in Verilator only): @@TESTS@@ | `make test` |
-| loop_b1c_lock (one B1C pilot channel to PLL lock, every record bit-exact) passes in the simulator; loop_stall (the same with AXI stalls of up to 800 cycles) passed before this round's changes and was not rerun; joint_coherent (mode 5 from a host start to COHERENT 63 epochs after the start, combined delay valid and within 0.143 T_s of the signal), joint_b1c_data_wrap (pilot confirmed in closed loop, N = 7 across the frame wrap, symbols matched) and joint_bpsk_like pass; joint_b1i_legacy, joint_bpsk_bit_sync, joint_fallback and joint_b1i_loss fail (known issues below); each run is 30 to 63 million core cycles, 15 to 25 minutes in the simulator | `make test-long` |
+| 6 model self-tests, 29 top-level tests (19 of them in the simulator only) and 7 unit testbenches (acq_unit in Verilator only): 56 passed, 0 failed, 2 known (pullin_unit in both simulators) | `make test` |
+| loop_b1c_lock (one B1C pilot channel to PLL lock, every record bit-exact) passes in the simulator; loop_stall (the same with AXI stalls of up to 800 cycles) passed before this round's changes and was not rerun; joint_coherent (mode 5 from a host start to COHERENT 63 epochs after the start, combined delay valid and within 0.143 T_s of the signal), joint_b1i_legacy (mode 1 to PLL lock and NH bit sync) and joint_bpsk_bit_sync (mode 2 bit sync at a random B1I carrier phase) pass; joint_b1c_data_wrap (pilot confirmed in closed loop, N = 7 across the frame wrap, symbols matched) and joint_bpsk_like passed with the earlier 20-epoch pull-in dwell and were not rerun; joint_b1i_loss fails (known issues below); each run is 15 to 63 million core cycles, up to about 28 minutes in the simulator | `make test-long` |
 | loop path: 24 records presented in the same cycle are all committed within 1,207 core cycles (the limit is 10,000); lnt_disc takes 16 cycles per record and lnt_loop 47 to 50 | `make test` (loop_unit) |
 | target 4 (at least 95% of 200 trials in coherent lock within 400 epochs from 500 Hz and half a tick at 40 dB-Hz): mode 3 183 of 200 (91.5%, median 190 epochs), mode 5 57 of 200 reach COHERENT (28.5%); the floating-point model 182 and 55. 44 of 50 in pullin_unit (mode 3) | `make target4`, `make test` (pullin_unit) |
 | target 3 (range jitter within 10% of the floating-point model): RTL to model RMS ratio 0.98 to 1.01 at 40 and 50 dB-Hz for 1, 5 and 20 ms and at 30 dB-Hz for 5 and 20 ms; at 30 dB-Hz and 1 ms both lose the subcarrier chip. The right subcarrier chip in 10,000 of 10,000 epochs at 45 dB-Hz (target 99.9%) | `make target3` |
@@ -118,16 +118,16 @@ Coverage, formal proofs and layout are not run yet.
 |---|---|
 | Target 4 is not met: 91.5% in mode 3 and 28.5% in mode 5 against 95% (`make target4`, `pullin_unit` and `target4_unit` in `dv/known_issues.txt`) | Two loop structures have been tried. The present one (frequency-pull phase, FLL over early, prompt and late, one-epoch FLL, two code corrections) misses in mode 3 by PLLs that lock too late to hold SEQ_DWELL_PLL epochs in time. In mode 5 the PLL re-locks on P_C at PLL_LOCK, SC_LOCKED needs about 50 epochs, and the code error left by pull-in is above T_s/4 for AMBIGUITY. The floating-point model misses the same trials |
 | Target 3 is not met in two rows: at 30 dB-Hz and 1 ms the channel loses the subcarrier chip (the floating-point model too), and at 0 Hz apparent Doppler and 50 dB-Hz the carrier table's residual bias gives a ratio of 1.36 | the first needs a profile designed for 30 dB-Hz; the second about 0.0005 cycle of table bias, which no 3-bit table with a uniform dither reached |
-| Carrier lock is lost about 150 epochs after the start in the B1I-DLL modes 1, 2 and 5 at the top level (joint_b1i_legacy, joint_bpsk_bit_sync, joint_fallback), so BPSK-like bit sync at an arbitrary phase is not shown at the top level; joint_b1i_loss keeps SC_LOCKED after a B1I power drop | found by the new top-level tests; every record matches the replay, so the fault is in the loops, the discriminators, the sequencer or the tests' settings, and it is being traced |
+| joint_b1i_loss keeps SC_LOCKED and COHERENT after a 35 dB drop of B1I power, so fallback by a real loss of B1I power is not shown; joint_fallback's rerun with the longer pull-in dwell had not ended when this was written | the subcarrier lock metric of the drop is expected near 0.24 against a 0.6 threshold; not traced yet |
 | The core clock misses 400 MHz by 604 ps at ideal clocks (38 ps by the layout estimate) | the worst paths are the one-epoch FLL products in lnt_disc (operand select before a 15 x 15 product), the NCO lane's read-known and macro row select after the context RAM move, the lnt_loop MAC operand fan-out, the CORDIC sign fan-out, and the sequencer's update stage; the DMA, sample-conditioning, sequencer product and peak-test paths were re-pipelined this round |
 | Each lane's NCO contexts (8 x 687 bits) map to 11 fakeregfile_128x64 macros that use 8 of their 128 rows | the array is over the 4,096-bit flop line; two arrays under it, or a shallower macro, would save area |
 | Synthesis slack varies by up to about 250 ps between runs of unchanged logic | a path with under about 150 ps of slack cannot be called safe from one run |
 | The model-checking stage of `dv/mutants/prove.py` has never run on a row | M020 was proved without it; M010 and M031 stay waived by inspection because their proofs did not finish |
 | The formal proof of the slot scheduler's exactly-once delivery is not run | the property exists as SVA in the `lnt_nco` checker only |
 | Line and branch coverage is not measured | planned with the block complete |
-| A CI run from a clean clone took 33 minutes on 8 cores while other jobs loaded the machine (load average about 30), over the 10-minute aim | make test runs 58 results and builds the top level and seven unit benches in Verilator, and the 30 mutant rows rerun a test each; the tests of a million core cycles or more already run in one simulator only |
+| A CI run from a clean clone took 28 minutes on 8 cores with four long simulations running beside it, over the 10-minute aim | make test runs 58 results and builds the top level and seven unit benches in Verilator, and the 30 mutant rows rerun a test each; the tests of a million core cycles or more already run in one simulator only |
 | `CODE_STATUS.HOST_WAITING` never reads 1 | host accesses run one at a time, so none waits when the status is read |
-| acq_reacq fails: a mode 1 channel handed off again after an outage pulls in but never declares PLL lock, its word drifting about 0.5 Hz per epoch; acq_reacq_all (all 24 channels lose lock and are reacquired) was run once with too short a pull-in dwell and has not been rerun | the first looks like the B1I-DLL carrier loss above; the second takes about 116 million core cycles |
+| acq_reacq fails: a mode 1 channel handed off again after an outage pulls in but never declares PLL lock, its word drifting about 0.5 Hz per epoch; acq_reacq_all (all 24 channels lose lock and are reacquired) was run once with too short a pull-in dwell and has not been rerun | the mode tests lost lock the same way with a pull-in dwell too short for their 40 Hz pull-in PLL, which acq_reacq's 70 epochs should not be; not traced yet. The second takes about 116 million core cycles |
 | Detection at 35 dB-Hz from one 4 ms snapshot is not reliable, so acq_unit asserts detection at 45 dB-Hz and checks 35 dB-Hz bit for bit only; a LOOP_F_TICK change during a search and a cancel in the last cycles of a replay are not covered | the peak and the second peak are about equal at 35 dB-Hz in the model |
 | The acquisition replica advances at most one hypothesis per group, so LOOP_F_TICK must stay below 429,496,730 (about twice the nominal rate) | the specified replay formula allows more |
 | An epoch flag that reaches `lnt_nco` while its latch banks are still being filled or copied is ignored without a MEAS_OVERRUN count | the latch banks do not report it to `lnt_meas`; epochs at least 1,000 samples apart never meet it |
