@@ -26,7 +26,6 @@ constexpr unsigned kAcqConfirmBins = 5;
 constexpr uint32_t kAcqGridReset = 1;
 constexpr uint32_t kAcqRatioReset = 0x180;
 constexpr uint32_t kLoopFScReset = 0x5BA92A30u;
-constexpr uint32_t kLoopFTickReset = 0x0D182A99u;
 
 // One delivered sample as the engine sees it
 struct AcqSample {

@@ -28,6 +28,9 @@ constexpr unsigned kB1iBitsPerFrame = kEpochsPerFrame / kEpochsPerB1iBit;
 constexpr unsigned kB1cSymbolsPerFrame = kEpochsPerFrame / kEpochsPerB1cSymbol;
 constexpr double kTicksPerFrame = double(kTicksPerEpoch) * kEpochsPerFrame;
 
+// Reset value of LOOP_F_TICK, the nominal tick rate
+constexpr uint32_t kLoopFTickReset = 0x0D182A99u;
+
 // B1C power split as fractions of the B1C power
 constexpr double kB1cDataShare = 1.0 / 4.0;
 constexpr double kB1cPilotBoc11Share = 29.0 / 44.0;

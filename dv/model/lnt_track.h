@@ -20,7 +20,6 @@ constexpr unsigned kSecRamWords = 4096;
 constexpr unsigned kHalfEpochTicks = 1023;
 constexpr unsigned kB1cTicks = 20460;
 constexpr uint32_t kNhCodeReset = 0x00072B20u;
-constexpr uint32_t kLoopFTickReset = 0x0D182A99u;
 constexpr unsigned kCarrierEntries = 32;
 constexpr unsigned kDitherShift = 12;
 constexpr uint16_t kDitherSeed = 0xACE1u;
