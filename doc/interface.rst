@@ -392,7 +392,15 @@ wide at a 4-byte aligned address.
 * Accesses execute one at a time. When a read and a write are both waiting, the
   older executes first, where a write becomes waiting when its second half (AW
   or W) is accepted. If they became waiting in the same cycle, the write goes
-  first, so the read returns the value just written.
+  first, so the read returns the value just written. An access also waits until
+  the host has taken the response of the access before it on the same channel.
+* A write to the code SRAM or the secondary-code SRAM is the one exception. The
+  code memory takes it and holds it until it gets the SRAM port, which takes at
+  most 11 core cycles (`Host access and prefetch`_). Reads execute meanwhile,
+  and the write response is sent once the write has had the port. A read of an
+  SRAM word waits for the held write, so it returns the value written, and a
+  read of ``CODE_STATUS`` meanwhile reads HOST_WAITING as 1. The next write
+  executes after the host has taken the write response.
 * An access executes in at most 64 core cycles, not counting cycles in which
   the host holds ``bready`` or ``rready`` low.
 * Field bits that a register does not define are ignored on write and read as
@@ -814,7 +822,9 @@ Code memory registers
      - RO
      - \-
      - ``[0]`` ACQ_READING, the acquisition engine is reading a code.
-       ``[1]`` HOST_WAITING, a host SRAM access waits for the port.
+       ``[1]`` HOST_WAITING, a host SRAM access waits for the port. The
+       host can see it set while a write waits, because reads execute
+       meanwhile (`AXI4-Lite rules`_).
    * - 0x40000 + 4w
      - CODE_RAM(w)
      - RW
@@ -3261,11 +3271,14 @@ fixed as below, or the order is stated to be free.
      - Prefetch has the port first. Buffered chips keep the old value, later
        refills see the new one. The changeover chip is not defined.
    * - Host SRAM access and acquisition reads
-     - Acquisition reads go first, but a waiting host access goes ahead once
-       8 acquisition reads have passed it, so a busy search cannot starve the
-       host. Prefetch refills always go first. When every channel restarts at
-       once, a host access can wait behind up to 144 queued refills, so the
-       access time limit then holds only approximately.
+     - Acquisition reads go first, but a host access that has waited 8
+       cycles goes ahead of them, and no new refill read starts until it has
+       been granted, which takes at most 3 more cycles. A host access
+       therefore waits at most 11 cycles at the port, also behind a busy
+       search or all 24 channels restarting at once.
+   * - Code-SRAM write waiting for the port and a register read
+     - The read executes while the write waits. The write response follows
+       once the write has had the port.
    * - Host secondary SRAM access and secondary reads of lnt_dump
      - The dump's reads go first, and a waiting host access goes ahead once 8
        of them have passed it.

@@ -110,6 +110,7 @@ rtl/lnt_acq_results.sv
 rtl/lnt_acq.sv
 rtl/lnt_reg_counter.sv
 rtl/lnt_reg_chcfg.sv
+rtl/lnt_reg_global.sv
 rtl/lnt_axil_slave.sv
 rtl/lnt_regs.sv
 rtl/lnt_top.sv

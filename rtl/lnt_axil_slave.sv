@@ -1,9 +1,11 @@
 // AXI4-Lite slave in front of the register bus
 //
 // AW, W and AR each land in a holding register of their own, so the host can present them in any
-// order. One access runs at a time: it is issued on the register bus when the slave is idle and
-// ends when the host takes its B or R response. A read and a write that both wait go in the order
-// in which they became complete, and a write goes first when both completed in the same cycle.
+// order. Accesses run one at a time on the register bus, and each channel keeps its response in a
+// register of its own until the host takes it, so a read can run while a write response waits and
+// the reverse. A read and a write that both wait go in the order in which they became complete,
+// and a write goes first when both completed in the same cycle. While write_hold is high the write
+// response is kept back, which lets the register file finish a code-SRAM write behind the bus.
 module lnt_axil_slave
   import lnt_pkg::*;
 #(
@@ -42,7 +44,8 @@ module lnt_axil_slave
     output logic [REG_DATA_W-1:0] s_axil_rdata,
     output logic [AXI_RESP_W-1:0] s_axil_rresp,
 
-    lnt_reg_if.master host
+    lnt_reg_if.master host,
+    input logic write_hold
 );
 
   localparam logic [AXI_RESP_W-1:0] RESP_OKAY = 2'b00;
@@ -51,8 +54,7 @@ module lnt_axil_slave
   typedef enum logic [1:0] {
     SLAVE_IDLE,
     SLAVE_REQUEST,
-    SLAVE_WAIT,
-    SLAVE_RESPOND
+    SLAVE_WAIT
   } slave_state_e;
 
   slave_state_e state;
@@ -80,9 +82,16 @@ module lnt_axil_slave
   reg_addr_t req_addr;
   reg_data_t req_wdata;
   logic [REG_STRB_W-1:0] req_wstrb;
-  logic rsp_error;
-  reg_data_t rsp_rdata;
-  logic rsp_taken;
+  logic rsp_done;
+
+  // Responses waiting for the host
+  logic b_full;
+  logic b_error;
+  logic r_full;
+  logic r_error;
+  reg_data_t r_data;
+  logic b_taken;
+  logic r_taken;
 
   // Handshakes
   // The readies are gated with the reset so they are low for the whole reset, also before the
@@ -96,10 +105,15 @@ module lnt_axil_slave
   assign ar_accept = s_axil_arvalid & s_axil_arready;
 
   // Arbitration
+  // The older access goes first even when it still waits for the host to take the response before
+  // it, and an access runs only once that response has been taken, so every channel holds at most
+  // one response.
   assign write_pending = aw_held & w_held;
   assign read_pending = ar_held;
-  assign issue_write = (state == SLAVE_IDLE) & write_pending & (~read_pending | ~read_first);
-  assign issue_read = (state == SLAVE_IDLE) & read_pending & ~issue_write;
+  assign issue_write = (state == SLAVE_IDLE) & write_pending & ~b_full &
+      ~(read_pending & read_first);
+  assign issue_read = (state == SLAVE_IDLE) & read_pending & ~r_full &
+      ~(write_pending & ~read_first);
 
   assign write_pending_next = ~issue_write & (aw_held | aw_accept) & (w_held | w_accept);
   assign read_pending_next = ~issue_read & (ar_held | ar_accept);
@@ -153,8 +167,6 @@ module lnt_axil_slave
   end
 
   // Access sequence
-  assign rsp_taken = (s_axil_bvalid & s_axil_bready) | (s_axil_rvalid & s_axil_rready);
-
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
       state <= SLAVE_IDLE;
@@ -167,16 +179,11 @@ module lnt_axil_slave
         end
         SLAVE_REQUEST: begin
           if (host.req_ready) begin
-            state <= host.rsp_valid ? SLAVE_RESPOND : SLAVE_WAIT;
+            state <= host.rsp_valid ? SLAVE_IDLE : SLAVE_WAIT;
           end
         end
         SLAVE_WAIT: begin
           if (host.rsp_valid) begin
-            state <= SLAVE_RESPOND;
-          end
-        end
-        SLAVE_RESPOND: begin
-          if (rsp_taken) begin
             state <= SLAVE_IDLE;
           end
         end
@@ -201,12 +208,7 @@ module lnt_axil_slave
     end
   end
 
-  always_ff @(posedge clk_core) begin
-    if (host.rsp_valid && (state != SLAVE_IDLE) && (state != SLAVE_RESPOND)) begin
-      rsp_error <= host.rsp_error;
-      rsp_rdata <= host.rsp_error ? '0 : host.rsp_rdata;
-    end
-  end
+  assign rsp_done = host.rsp_valid && (state != SLAVE_IDLE);
 
   // Register bus request
   assign host.req_valid = (state == SLAVE_REQUEST);
@@ -216,10 +218,44 @@ module lnt_axil_slave
   assign host.req_wstrb = req_wstrb;
 
   // Responses
-  assign s_axil_bvalid  = rst_core_n & (state == SLAVE_RESPOND) & req_write;
-  assign s_axil_bresp   = rsp_error ? RESP_SLVERR : RESP_OKAY;
-  assign s_axil_rvalid  = rst_core_n & (state == SLAVE_RESPOND) & ~req_write;
-  assign s_axil_rresp   = rsp_error ? RESP_SLVERR : RESP_OKAY;
-  assign s_axil_rdata   = rsp_rdata;
+  assign b_taken = s_axil_bvalid & s_axil_bready;
+  assign r_taken = s_axil_rvalid & s_axil_rready;
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      b_full <= 1'b0;
+      r_full <= 1'b0;
+    end else begin
+      if (rsp_done && req_write) begin
+        b_full <= 1'b1;
+      end else if (b_taken) begin
+        b_full <= 1'b0;
+      end
+
+      if (rsp_done && !req_write) begin
+        r_full <= 1'b1;
+      end else if (r_taken) begin
+        r_full <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_core) begin
+    if (rsp_done && req_write) begin
+      b_error <= host.rsp_error;
+    end
+    if (rsp_done && !req_write) begin
+      r_error <= host.rsp_error;
+      r_data  <= host.rsp_error ? '0 : host.rsp_rdata;
+    end
+  end
+
+  // The hold rises no later than the response it keeps back and falls once, so BVALID never drops
+  // before BREADY.
+  assign s_axil_bvalid = rst_core_n & b_full & ~write_hold;
+  assign s_axil_bresp  = b_error ? RESP_SLVERR : RESP_OKAY;
+  assign s_axil_rvalid = rst_core_n & r_full;
+  assign s_axil_rresp  = r_error ? RESP_SLVERR : RESP_OKAY;
+  assign s_axil_rdata  = r_data;
 
 endmodule

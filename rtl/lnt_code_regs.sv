@@ -1,7 +1,10 @@
 // Host window of the code memory: code and secondary tables, status, and the
-// SRAM words. Table accesses answer in the next cycle. An SRAM access waits for
-// its port and answers once the write is on the port or the read data is back,
-// so accesses reach the SRAM in the order the host made them.
+// SRAM words. Table accesses answer in the next cycle. An SRAM write is taken
+// into the port register and answered in the next cycle too, and it then waits
+// there for the port while CODE_STATUS.HOST_WAITING reads 1. An SRAM access
+// that arrives meanwhile waits until the write has had the port, so accesses
+// reach the SRAM in the order the host made them. An SRAM read answers once
+// its data is back.
 module lnt_code_regs
   import lnt_pkg::*;
   import lnt_code_pkg::*;
@@ -101,8 +104,10 @@ module lnt_code_regs
   reg_data_t ram_rdata;
   status_reg_t status;
 
-  // One access at a time, taken whenever none is open
-  assign reg_bus.req_ready = rst_n && (state_q == REG_IDLE);
+  // One access at a time, taken whenever none is open. A table or status access
+  // may pass a write that waits for the port, an SRAM access may not.
+  assign reg_bus.req_ready = rst_n && (state_q == REG_IDLE) &&
+      !(ram_valid_q && (in_code_ram || in_sec_ram));
   assign access = reg_bus.req_valid && reg_bus.req_ready;
 
   assign in_window = reg_bus.req_addr[REG_ADDR_W-1:WINDOW_W] == CODE_BASE[REG_ADDR_W-1:WINDOW_W];
@@ -232,13 +237,22 @@ module lnt_code_regs
       reg_bus.rsp_error <= 1'b0;
     end else begin
       reg_bus.rsp_valid <= 1'b0;
+      if (ram_valid_q && ram_grant) begin
+        ram_valid_q <= 1'b0;
+      end
+
       case (state_q)
         REG_IDLE: begin
           if (access && !refused && (in_code_ram || in_sec_ram)) begin
-            state_q <= REG_WAIT_PORT;
             ram_valid_q <= 1'b1;
             ram_code_q <= in_code_ram;
             ram_write_q <= reg_bus.req_write;
+            if (reg_bus.req_write) begin
+              reg_bus.rsp_valid <= 1'b1;
+              reg_bus.rsp_error <= 1'b0;
+            end else begin
+              state_q <= REG_WAIT_PORT;
+            end
           end else if (access) begin
             reg_bus.rsp_valid <= 1'b1;
             reg_bus.rsp_error <= refused;
@@ -246,14 +260,7 @@ module lnt_code_regs
         end
         REG_WAIT_PORT: begin
           if (ram_grant) begin
-            ram_valid_q <= 1'b0;
-            if (ram_write_q) begin
-              state_q <= REG_IDLE;
-              reg_bus.rsp_valid <= 1'b1;
-              reg_bus.rsp_error <= 1'b0;
-            end else begin
-              state_q <= REG_WAIT_DATA;
-            end
+            state_q <= REG_WAIT_DATA;
           end
         end
         REG_WAIT_DATA: begin
@@ -270,8 +277,10 @@ module lnt_code_regs
     end
   end
 
+  // Only an SRAM access loads the port register, since table and status
+  // accesses may arrive while a write still waits in it.
   always_ff @(posedge clk) begin
-    if (access) begin
+    if (access && (in_code_ram || in_sec_ram)) begin
       ram_addr_q  <= in_code_ram ? reg_bus.req_addr[2+:CODE_ADDR_W] :
           CODE_ADDR_W'(reg_bus.req_addr[2+:SEC_ADDR_W]);
       ram_wdata_q <= reg_bus.req_wdata;
@@ -283,11 +292,10 @@ module lnt_code_regs
     if (!rst_n) begin
       reg_bus.rsp_rdata <= '0;
     end else if ((state_q == REG_IDLE) && access) begin
-      reg_bus.rsp_rdata <= (refused || reg_bus.req_write) ? '0 : read_data;
+      reg_bus.rsp_rdata <= (refused || reg_bus.req_write || in_code_ram || in_sec_ram) ? '0 :
+          read_data;
     end else if ((state_q == REG_WAIT_DATA) && ram_rvalid) begin
       reg_bus.rsp_rdata <= ram_rdata;
-    end else if (state_q == REG_WAIT_PORT) begin
-      reg_bus.rsp_rdata <= '0;
     end
   end
 

@@ -1,9 +1,11 @@
-// Register file, address decoder, counters and interrupt of the block
+// Register file: address decoder and access sequence of the host bus
 //
 // Host accesses arrive from the AXI4-Lite slave one at a time. We decode the window as the request
 // is taken, answer refused accesses at once, serve the global registers and the channel
 // configuration here, and forward every other window to the unit that owns it. Every refusal,
-// ours or a unit's, counts in REG_REFUSED.
+// ours or a unit's, counts in REG_REFUSED. A code-SRAM write is answered by the code memory once
+// it holds the write, so we keep its write response back and poll CODE_STATUS until the write has
+// had the SRAM port. Reads run meanwhile, which is how the host can see HOST_WAITING set.
 module lnt_regs
   import lnt_pkg::*;
 #(
@@ -71,19 +73,10 @@ module lnt_regs
   localparam int unsigned NUM_UNITS = 10;
   localparam reg_addr_t UNIT_WINDOW_SIZE = 20'h1 << WINDOW_W;
 
-  // Registers served here
-  typedef enum logic [3:0] {
+  // Local register groups
+  typedef enum logic [1:0] {
     LOCAL_NONE,
-    LOCAL_ID,
-    LOCAL_VERSION,
-    LOCAL_CAPS,
-    LOCAL_CTRL,
-    LOCAL_STATUS,
-    LOCAL_SCRATCH,
-    LOCAL_IRQ_STATUS,
-    LOCAL_IRQ_ENABLE,
-    LOCAL_IRQ_PENDING,
-    LOCAL_COUNTER,
+    LOCAL_GLOBAL,
     LOCAL_CHCFG
   } local_e;
 
@@ -95,45 +88,33 @@ module lnt_regs
     REGS_WAIT
   } regs_state_e;
 
-  localparam int unsigned COUNTER_IDX_W = $clog2(NUM_COUNTERS);
-  localparam int unsigned COUNT_INC_W = 4;
   localparam logic [REG_STRB_W-1:0] STRB_FULL = '1;
 
-  // Field positions
-  localparam int unsigned CAPS_ENGINES_LSB = 8;
-  localparam int unsigned CAPS_SLOTS_LSB = 12;
-  localparam int unsigned STATUS_SMP_READY = 0;
-  localparam int unsigned STATUS_SMP_FLUSHING = 1;
-  localparam int unsigned GLOBAL_CTRL_W = $bits(global_ctrl_t);
-
-  localparam reg_data_t CAPS_VALUE = reg_data_t'(NUM_CHANNELS |
-      (NUM_ENGINES << CAPS_ENGINES_LSB) | (NUM_SLOTS << CAPS_SLOTS_LSB));
-
-  // IRQ status bits that exist: counters 0 to 14 and the events
-  localparam logic [NUM_IRQ-1:0] IRQ_COUNTER_MASK = NUM_IRQ'((1 << CNT_RESERVED15) - 1);
-  localparam logic [NUM_IRQ-1:0] IRQ_EVENT_MASK = NUM_IRQ'(((1 << NUM_IRQ) - 1) ^
-                                                          ((1 << IRQ_HIST_READY) - 1));
-  localparam logic [NUM_IRQ-1:0] IRQ_MASK = IRQ_COUNTER_MASK | IRQ_EVENT_MASK;
+  // The code memory's status register, polled while a code-SRAM write waits for the port
+  localparam reg_addr_t CODE_STATUS_ADDR = CODE_BASE + 20'h400;
+  localparam int unsigned CODE_STATUS_HOST_WAITING = 1;
 
   lnt_reg_if host_bus ();
 
   regs_state_e state;
 
-  // Request taken from the host
+  // Request taken from the host, or a poll of our own
   logic req_write;
   reg_addr_t req_addr;
   reg_data_t req_wdata;
   local_e req_local;
   logic [NUM_UNITS-1:0] req_unit;
-  logic [COUNTER_IDX_W-1:0] req_counter;
+  logic req_sram;
+  logic req_poll;
 
   // Decode of the incoming address
   logic dec_error;
   local_e dec_local;
   logic [NUM_UNITS-1:0] dec_unit;
+  logic dec_global_hit;
+  logic dec_global_read_only;
   logic dec_chcfg_hit;
-  reg_addr_t dec_offset;
-  logic dec_read_only;
+  logic dec_sram;
 
   // Unit buses
   logic [NUM_UNITS-1:0] unit_req_valid;
@@ -145,35 +126,25 @@ module lnt_regs
   logic selected_rsp_valid;
   logic selected_rsp_error;
   reg_data_t selected_rsp_rdata;
+  logic forward_done;
 
   // Response to the host
   logic rsp_valid;
   logic rsp_error;
   reg_data_t rsp_rdata;
 
-  // Global registers and configuration
-  global_ctrl_t ctrl;
-  reg_data_t scratch;
-  logic [NUM_IRQ-1:0] irq_status;
-  logic [NUM_IRQ-1:0] irq_enable;
-  logic [NUM_IRQ-1:0] irq_set;
-  logic [NUM_IRQ-1:0] irq_clear;
-  logic smp_ready;
-  logic smp_flushing;
-
-  // Counters
-  logic [COUNT_INC_W-1:0] counter_inc[NUM_COUNTERS];
-  reg_data_t [NUM_COUNTERS-1:0] counter_value;
-  logic [NUM_IRQ-1:0] event_level;
+  // Write fence of a code-SRAM write
+  logic fence_open;
+  logic poll_first;
+  logic take_host;
+  logic take_poll;
 
   // Local access
-  logic local_write;
+  logic global_write;
   logic chcfg_write;
   logic chcfg_refused;
-  logic value_refused;
+  reg_data_t global_rdata;
   reg_data_t chcfg_rdata;
-  reg_data_t read_global;
-  logic read_from_chcfg;
 
   lnt_axil_slave u_axil_slave (
       .clk_core(clk_core),
@@ -197,7 +168,8 @@ module lnt_regs
       .s_axil_rready(s_axil_rready),
       .s_axil_rdata(s_axil_rdata),
       .s_axil_rresp(s_axil_rresp),
-      .host(host_bus)
+      .host(host_bus),
+      .write_hold(fence_open)
   );
 
   function automatic logic in_window(reg_addr_t addr, reg_addr_t base, reg_addr_t size);
@@ -206,36 +178,22 @@ module lnt_regs
 
   // Address decode
   always_comb begin
-    dec_unit   = '0;
-    dec_local  = LOCAL_NONE;
-    dec_offset = host_bus.req_addr & (UNIT_WINDOW_SIZE - 20'h1);
+    dec_unit  = '0;
+    dec_local = LOCAL_NONE;
+    dec_sram  = in_window(host_bus.req_addr, CODE_RAM_BASE, CODE_RAM_SIZE) ||
+        in_window(host_bus.req_addr, SEC_RAM_BASE, SEC_RAM_SIZE);
 
     if (in_window(host_bus.req_addr, GLOBAL_BASE, UNIT_WINDOW_SIZE)) begin
-      case (dec_offset)
-        REG_ID: dec_local = LOCAL_ID;
-        REG_VERSION: dec_local = LOCAL_VERSION;
-        REG_CAPS: dec_local = LOCAL_CAPS;
-        REG_CTRL: dec_local = LOCAL_CTRL;
-        REG_STATUS: dec_local = LOCAL_STATUS;
-        REG_SCRATCH: dec_local = LOCAL_SCRATCH;
-        REG_IRQ_STATUS: dec_local = LOCAL_IRQ_STATUS;
-        REG_IRQ_ENABLE: dec_local = LOCAL_IRQ_ENABLE;
-        REG_IRQ_PENDING: dec_local = LOCAL_IRQ_PENDING;
-        default: begin
-          if (in_window(dec_offset, REG_COUNTER0, reg_addr_t'(NUM_COUNTERS * REG_STRB_W))) begin
-            dec_local = LOCAL_COUNTER;
-          end
-        end
-      endcase
+      if (dec_global_hit) begin
+        dec_local = LOCAL_GLOBAL;
+      end
     end else if (in_window(host_bus.req_addr, CHCFG_BASE, UNIT_WINDOW_SIZE)) begin
       if (dec_chcfg_hit) begin
         dec_local = LOCAL_CHCFG;
       end
     end else begin
       dec_unit[UNIT_SMP] = in_window(host_bus.req_addr, SMP_BASE, UNIT_WINDOW_SIZE);
-      dec_unit[UNIT_CODE] = in_window(host_bus.req_addr, CODE_BASE, UNIT_WINDOW_SIZE) ||
-          in_window(host_bus.req_addr, CODE_RAM_BASE, CODE_RAM_SIZE) ||
-          in_window(host_bus.req_addr, SEC_RAM_BASE, SEC_RAM_SIZE);
+      dec_unit[UNIT_CODE] = in_window(host_bus.req_addr, CODE_BASE, UNIT_WINDOW_SIZE) || dec_sram;
       dec_unit[UNIT_DUMP] = in_window(host_bus.req_addr, DUMP_BASE, UNIT_WINDOW_SIZE);
       dec_unit[UNIT_DISC] = in_window(host_bus.req_addr, DISC_BASE, UNIT_WINDOW_SIZE);
       dec_unit[UNIT_LOOP] = in_window(host_bus.req_addr, LOOP_BASE, UNIT_WINDOW_SIZE);
@@ -246,9 +204,6 @@ module lnt_regs
       dec_unit[UNIT_NCO] = in_window(host_bus.req_addr, NCO_BASE, NCO_SIZE);
     end
   end
-
-  assign dec_read_only = (dec_local == LOCAL_ID) || (dec_local == LOCAL_VERSION) ||
-      (dec_local == LOCAL_CAPS) || (dec_local == LOCAL_STATUS) || (dec_local == LOCAL_IRQ_PENDING);
 
   // Refusals known from the address and strobes alone
   always_comb begin
@@ -262,12 +217,17 @@ module lnt_regs
     if ((dec_unit == '0) && (dec_local == LOCAL_NONE)) begin
       dec_error = 1'b1;
     end
-    if (host_bus.req_write && dec_read_only) begin
+    if (host_bus.req_write && (dec_local == LOCAL_GLOBAL) && dec_global_read_only) begin
       dec_error = 1'b1;
     end
   end
 
-  assign host_bus.req_ready = (state == REGS_IDLE);
+  // Host request or poll
+  // While the fence is open, the host and the poll take turns, so neither waits for the other
+  // by more than one access.
+  assign take_poll = (state == REGS_IDLE) && fence_open && (poll_first || !host_bus.req_valid);
+  assign take_host = (state == REGS_IDLE) && host_bus.req_valid && !take_poll;
+  assign host_bus.req_ready = take_host;
 
   // Access sequence
   always_ff @(posedge clk_core) begin
@@ -279,7 +239,9 @@ module lnt_regs
       rsp_valid <= 1'b0;
       case (state)
         REGS_IDLE: begin
-          if (host_bus.req_valid) begin
+          if (take_poll) begin
+            state <= REGS_FORWARD;
+          end else if (take_host) begin
             if (dec_error) begin
               rsp_valid <= 1'b1;
               rsp_error <= 1'b1;
@@ -293,7 +255,7 @@ module lnt_regs
         REGS_LOCAL: begin
           if (req_write) begin
             rsp_valid <= 1'b1;
-            rsp_error <= value_refused;
+            rsp_error <= (req_local == LOCAL_CHCFG) && chcfg_refused;
             state <= REGS_IDLE;
           end else begin
             state <= REGS_LOCAL_READ;
@@ -307,7 +269,7 @@ module lnt_regs
         REGS_FORWARD: begin
           if (selected_req_ready) begin
             if (selected_rsp_valid) begin
-              rsp_valid <= 1'b1;
+              rsp_valid <= !req_poll;
               rsp_error <= selected_rsp_error;
               state <= REGS_IDLE;
             end else begin
@@ -317,7 +279,7 @@ module lnt_regs
         end
         REGS_WAIT: begin
           if (selected_rsp_valid) begin
-            rsp_valid <= 1'b1;
+            rsp_valid <= !req_poll;
             rsp_error <= selected_rsp_error;
             state <= REGS_IDLE;
           end
@@ -330,20 +292,29 @@ module lnt_regs
   end
 
   always_ff @(posedge clk_core) begin
-    if ((state == REGS_IDLE) && host_bus.req_valid) begin
+    if (take_poll) begin
+      req_write <= 1'b0;
+      req_addr <= CODE_STATUS_ADDR;
+      req_wdata <= '0;
+      req_local <= LOCAL_NONE;
+      req_unit <= NUM_UNITS'(1) << UNIT_CODE;
+      req_sram <= 1'b0;
+      req_poll <= 1'b1;
+    end else if (take_host) begin
       req_write <= host_bus.req_write;
       req_addr <= host_bus.req_addr;
       req_wdata <= host_bus.req_wdata;
       req_local <= dec_local;
       req_unit <= dec_unit;
-      req_counter <= dec_offset[$clog2(REG_STRB_W)+:COUNTER_IDX_W];
+      req_sram <= dec_sram;
+      req_poll <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_core) begin
     case (state)
       REGS_LOCAL_READ: begin
-        rsp_rdata <= read_from_chcfg ? chcfg_rdata : read_global;
+        rsp_rdata <= (req_local == LOCAL_CHCFG) ? chcfg_rdata : global_rdata;
       end
       REGS_FORWARD, REGS_WAIT: begin
         rsp_rdata <= (req_write || selected_rsp_error) ? '0 : selected_rsp_rdata;
@@ -357,6 +328,32 @@ module lnt_regs
   assign host_bus.rsp_valid = rsp_valid;
   assign host_bus.rsp_error = rsp_error;
   assign host_bus.rsp_rdata = rsp_rdata;
+
+  // Write fence
+  // The fence opens with the response of a code-SRAM write that the code memory took, and closes
+  // on the first poll that finds no host access waiting for the port. Its write response is held
+  // in the slave meanwhile.
+  assign forward_done = ((state == REGS_FORWARD) && selected_req_ready && selected_rsp_valid) ||
+      ((state == REGS_WAIT) && selected_rsp_valid);
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      fence_open <= 1'b0;
+      poll_first <= 1'b0;
+    end else begin
+      if (forward_done && !req_poll && req_write && req_sram && !selected_rsp_error) begin
+        fence_open <= 1'b1;
+      end else if (forward_done && req_poll && !selected_rsp_rdata[CODE_STATUS_HOST_WAITING]) begin
+        fence_open <= 1'b0;
+      end
+
+      if (take_poll) begin
+        poll_first <= 1'b0;
+      end else if (take_host && fence_open) begin
+        poll_first <= 1'b1;
+      end
+    end
+  end
 
   // Unit forwarding
   always_comb begin
@@ -472,10 +469,26 @@ module lnt_regs
   assign unit_rsp_error[UNIT_NCO] = nco_bus.rsp_error;
   assign unit_rsp_rdata[UNIT_NCO] = nco_bus.rsp_rdata;
 
-  // Channel configuration
+  // Local registers
+  assign global_write = (state == REGS_LOCAL) && req_write && (req_local == LOCAL_GLOBAL);
   assign chcfg_write = (state == REGS_LOCAL) && req_write && (req_local == LOCAL_CHCFG);
-  assign value_refused = (req_local == LOCAL_CHCFG) && chcfg_refused;
-  assign local_write = (state == REGS_LOCAL) && req_write && !value_refused;
+
+  lnt_reg_global u_global (
+      .clk_core(clk_core),
+      .rst_core_n(rst_core_n),
+      .decode_addr(host_bus.req_addr),
+      .decode_hit(dec_global_hit),
+      .decode_read_only(dec_global_read_only),
+      .addr(req_addr),
+      .wdata(req_wdata),
+      .write(global_write),
+      .rdata(global_rdata),
+      .refused(rsp_valid && rsp_error),
+      .ctrl(cfg.ctrl),
+      .sample_gap(cfg.gap),
+      .irq(irq),
+      .events(events)
+  );
 
   lnt_reg_chcfg u_chcfg (
       .clk_core(clk_core),
@@ -489,139 +502,5 @@ module lnt_regs
       .rdata(chcfg_rdata),
       .chan(cfg.chan)
   );
-
-  // Global registers
-  always_ff @(posedge clk_core) begin
-    if (!rst_core_n) begin
-      ctrl <= '0;
-      scratch <= '0;
-      irq_enable <= '0;
-    end else if (local_write) begin
-      if (req_local == LOCAL_CTRL) begin
-        ctrl <= global_ctrl_t'(req_wdata[GLOBAL_CTRL_W-1:0]);
-      end
-      if (req_local == LOCAL_SCRATCH) begin
-        scratch <= req_wdata;
-      end
-      if (req_local == LOCAL_IRQ_ENABLE) begin
-        irq_enable <= req_wdata[NUM_IRQ-1:0] & IRQ_MASK;
-      end
-    end
-  end
-
-  assign cfg.ctrl = ctrl;
-  assign cfg.gap = irq_status[{1'b0, CNT_SAMPLE_GAP}];
-
-  // Event inputs
-  // Every input is registered here first, so the units' event logic and our counter adders sit
-  // in different cycles.
-  always_ff @(posedge clk_core) begin
-    if (!rst_core_n) begin
-      for (int unsigned n = 0; n < NUM_COUNTERS; n++) begin
-        counter_inc[n] <= '0;
-      end
-      event_level <= '0;
-      smp_ready <= 1'b0;
-      smp_flushing <= 1'b0;
-    end else begin
-      counter_inc[CNT_FIFO_OVERFLOW] <= COUNT_INC_W'(events.fifo_overflow);
-      counter_inc[CNT_SAMPLE_GAP] <= COUNT_INC_W'(events.sample_gap);
-      counter_inc[CNT_CHIP_UNDERRUN] <= COUNT_INC_W'(events.chip_underrun);
-      counter_inc[CNT_PSUM_OVERFLOW] <= COUNT_INC_W'(events.psum_overflow);
-      counter_inc[CNT_DUMPQ_OVERFLOW] <= COUNT_INC_W'(events.dumpq_overflow);
-      counter_inc[CNT_LATE_UPDATE] <= COUNT_INC_W'(events.late_update);
-      counter_inc[CNT_STALE_DROP] <= COUNT_INC_W'(events.stale_drop_nco) +
-          COUNT_INC_W'(events.stale_drop_dump) + COUNT_INC_W'(events.stale_drop_loop);
-      counter_inc[CNT_MEAS_OVERRUN] <= COUNT_INC_W'(events.meas_overrun);
-      counter_inc[CNT_RECFIFO_OVERFLOW] <= COUNT_INC_W'(events.recfifo_overflow);
-      counter_inc[CNT_MEAS_RING_FULL] <= COUNT_INC_W'(events.meas_ring_full);
-      counter_inc[CNT_SYM_RING_FULL] <= COUNT_INC_W'(events.sym_ring_full);
-      counter_inc[CNT_DMA_RESP_ERR] <= COUNT_INC_W'(events.dma_resp_err);
-      counter_inc[CNT_BLANKED] <= COUNT_INC_W'(events.blanked);
-      counter_inc[CNT_REG_REFUSED] <= COUNT_INC_W'(rsp_valid && rsp_error);
-      counter_inc[CNT_ACQ_REFUSED] <= COUNT_INC_W'(events.acq_refused);
-      counter_inc[CNT_RESERVED15] <= '0;
-
-      event_level <= '0;
-      event_level[IRQ_HIST_READY] <= events.hist_ready;
-      event_level[IRQ_TIME_MARK] <= events.time_mark;
-      event_level[IRQ_MEAS_EPOCH] <= events.meas_epoch;
-      event_level[IRQ_CHAN_EVENT] <= events.chan_event;
-      event_level[IRQ_ACQ_DONE] <= events.acq_done;
-      event_level[IRQ_MEAS_RING_THR] <= events.meas_ring_thr;
-      event_level[IRQ_SYM_RING_THR] <= events.sym_ring_thr;
-
-      smp_ready <= events.smp_ready;
-      smp_flushing <= events.smp_flushing;
-    end
-  end
-
-  // Counters
-  for (genvar n = 0; n < NUM_COUNTERS; n++) begin : g_counter
-    if (n == 15) begin : g_reserved
-      assign counter_value[n] = '0;
-    end else begin : g_count
-      logic clear;
-
-      assign clear = local_write && (req_local == LOCAL_COUNTER) &&
-          (req_counter == COUNTER_IDX_W'(unsigned'(n)));
-
-      lnt_reg_counter #(
-          .WIDTH(COUNTER_W),
-          .INC_W(COUNT_INC_W)
-      ) u_counter (
-          .clk  (clk_core),
-          .rst_n(rst_core_n),
-          .clear(clear),
-          .inc  (counter_inc[n]),
-          .value(counter_value[n])
-      );
-    end
-  end
-
-  // Interrupt status
-  always_comb begin
-    irq_set = event_level & IRQ_EVENT_MASK;
-    for (int unsigned n = 0; n < NUM_COUNTERS; n++) begin
-      irq_set[n] = (counter_inc[n] != '0) && IRQ_COUNTER_MASK[n];
-    end
-    irq_clear = '0;
-    if (local_write && (req_local == LOCAL_IRQ_STATUS)) begin
-      irq_clear = req_wdata[NUM_IRQ-1:0];
-    end
-  end
-
-  // A set in the cycle of a write-one-to-clear wins, so no event is lost.
-  always_ff @(posedge clk_core) begin
-    if (!rst_core_n) begin
-      irq_status <= '0;
-      irq <= 1'b0;
-    end else begin
-      irq_status <= (irq_status & ~irq_clear) | irq_set;
-      irq <= |(irq_status & irq_enable);
-    end
-  end
-
-  // Read data
-  always_ff @(posedge clk_core) begin
-    read_from_chcfg <= (req_local == LOCAL_CHCFG);
-    case (req_local)
-      LOCAL_ID: read_global <= ID_VALUE;
-      LOCAL_VERSION: read_global <= VERSION_VALUE;
-      LOCAL_CAPS: read_global <= CAPS_VALUE;
-      LOCAL_CTRL: read_global <= REG_DATA_W'(ctrl);
-      LOCAL_STATUS: begin
-        read_global <= '0;
-        read_global[STATUS_SMP_READY] <= smp_ready;
-        read_global[STATUS_SMP_FLUSHING] <= smp_flushing;
-      end
-      LOCAL_SCRATCH: read_global <= scratch;
-      LOCAL_IRQ_STATUS: read_global <= REG_DATA_W'(irq_status);
-      LOCAL_IRQ_ENABLE: read_global <= REG_DATA_W'(irq_enable);
-      LOCAL_IRQ_PENDING: read_global <= REG_DATA_W'(irq_status & irq_enable);
-      LOCAL_COUNTER: read_global <= counter_value[req_counter];
-      default: read_global <= '0;
-    endcase
-  end
 
 endmodule

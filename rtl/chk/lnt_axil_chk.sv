@@ -3,7 +3,8 @@ module lnt_axil_chk
   import lnt_pkg::*;
 #(
     parameter int unsigned AXI_PROT_W = 3,
-    parameter int unsigned AXI_RESP_W = 2
+    parameter int unsigned AXI_RESP_W = 2,
+    parameter int unsigned HOLD_LIMIT = 64
 ) (
     input logic clk_core,
     input logic rst_core_n,
@@ -30,8 +31,12 @@ module lnt_axil_chk
     input logic                  s_axil_rvalid,
     input logic                  s_axil_rready,
     input logic [REG_DATA_W-1:0] s_axil_rdata,
-    input logic [AXI_RESP_W-1:0] s_axil_rresp
+    input logic [AXI_RESP_W-1:0] s_axil_rresp,
+
+    input logic write_hold
 );
+
+  localparam int unsigned HOLD_COUNT_W = $clog2(HOLD_LIMIT + 1);
 
   localparam logic [AXI_RESP_W-1:0] RESP_OKAY = 2'b00;
   localparam logic [AXI_RESP_W-1:0] RESP_SLVERR = 2'b10;
@@ -45,6 +50,7 @@ module lnt_axil_chk
   logic ar_accept;
   logic b_taken;
   logic r_taken;
+  logic [HOLD_COUNT_W-1:0] hold_cycles;
 
   assign aw_accept = s_axil_awvalid && s_axil_awready;
   assign w_accept  = s_axil_wvalid && s_axil_wready;
@@ -64,6 +70,14 @@ module lnt_axil_chk
     end
   end
 
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n || !write_hold) begin
+      hold_cycles <= '0;
+    end else if (hold_cycles != '1) begin
+      hold_cycles <= hold_cycles + 1'b1;
+    end
+  end
+
   default clocking cb @(posedge clk_core);
   endclocking
 
@@ -79,10 +93,13 @@ module lnt_axil_chk
       {s_axil_awready, s_axil_wready, s_axil_arready, s_axil_bvalid, s_axil_rvalid}
   ));
 
+  // Every hold property also needs the reset sampled high, because at the edge that ends a
+  // one-cycle reset the disable term already sees the reset released.
+
   // Host side: valid held with a stable payload until ready
   a_aw_stable :
   assert property (disable iff (!rst_core_n)
-      s_axil_awvalid && !s_axil_awready |=>
+      rst_core_n && s_axil_awvalid && !s_axil_awready |=>
       s_axil_awvalid && $stable(
       s_axil_awaddr
   ) && $stable(
@@ -91,7 +108,7 @@ module lnt_axil_chk
 
   a_w_stable :
   assert property (disable iff (!rst_core_n)
-      s_axil_wvalid && !s_axil_wready |=>
+      rst_core_n && s_axil_wvalid && !s_axil_wready |=>
       s_axil_wvalid && $stable(
       s_axil_wdata
   ) && $stable(
@@ -100,7 +117,7 @@ module lnt_axil_chk
 
   a_ar_stable :
   assert property (disable iff (!rst_core_n)
-      s_axil_arvalid && !s_axil_arready |=>
+      rst_core_n && s_axil_arvalid && !s_axil_arready |=>
       s_axil_arvalid && $stable(
       s_axil_araddr
   ) && $stable(
@@ -110,13 +127,13 @@ module lnt_axil_chk
   // Slave side: response held with a stable payload until taken
   a_b_stable :
   assert property (disable iff (!rst_core_n)
-      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      rst_core_n && s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
       s_axil_bresp
   ));
 
   a_r_stable :
   assert property (disable iff (!rst_core_n)
-      s_axil_rvalid && !s_axil_rready |=>
+      rst_core_n && s_axil_rvalid && !s_axil_rready |=>
       s_axil_rvalid && $stable(
       s_axil_rdata
   ) && $stable(
@@ -130,12 +147,9 @@ module lnt_axil_chk
   a_r_has_request :
   assert property (disable iff (!rst_core_n) s_axil_rvalid |-> ar_open != '0);
 
-  // One access at a time
+  // One access per channel in the slave
   // A holding register frees when its access is issued, so one more request per channel may be
   // taken while the previous one still waits for its response.
-  a_one_response :
-  assert property (disable iff (!rst_core_n) !(s_axil_bvalid && s_axil_rvalid));
-
   a_write_open_limit :
   assert property (disable iff (!rst_core_n) aw_open <= 2'd2 && w_open <= 2'd2);
 
@@ -154,6 +168,16 @@ module lnt_axil_chk
   a_refused_read_zero :
   assert property (disable iff (!rst_core_n)
       s_axil_rvalid && s_axil_rresp == RESP_SLVERR |-> s_axil_rdata == '0);
+
+  // A held write response stays hidden, and the hold ends within the access time limit
+  a_hold_hides_b :
+  assert property (disable iff (!rst_core_n) write_hold |-> !s_axil_bvalid);
+
+  a_hold_bounded :
+  assert property (disable iff (!rst_core_n) hold_cycles < HOLD_COUNT_W'(HOLD_LIMIT));
+
+  c_read_during_hold :
+  cover property (disable iff (!rst_core_n) write_hold && r_taken);
 
   c_write_refused :
   cover property (disable iff (!rst_core_n) b_taken && s_axil_bresp == RESP_SLVERR);

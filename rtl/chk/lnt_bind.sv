@@ -21,7 +21,8 @@ bind lnt_axil_slave lnt_axil_chk u_axil_chk (
     .s_axil_rvalid(s_axil_rvalid),
     .s_axil_rready(s_axil_rready),
     .s_axil_rdata(s_axil_rdata),
-    .s_axil_rresp(s_axil_rresp)
+    .s_axil_rresp(s_axil_rresp),
+    .write_hold(write_hold)
 );
 
 // Register buses of lnt_regs, the host side and every unit window

@@ -70,14 +70,19 @@ module lnt_dma_chk
 
   // Input handshakes. The formatter reads a record word by word while it is
   // offered, so a source that changes it before the acknowledge garbles it.
+  // The hold properties take the reset sampled high as well, since at the edge
+  // that ends a one-cycle reset the disable term already sees it released.
   a_meas_hold :
-  assert property (disable iff (!rst_n) meas_valid && !meas_ready |=> meas_valid && $stable(meas));
+  assert property (disable iff (!rst_n)
+      rst_n && meas_valid && !meas_ready |=> meas_valid && $stable(meas));
 
   a_sym_hold :
-  assert property (disable iff (!rst_n) sym_valid && !sym_ready |=> sym_valid && $stable(sym));
+  assert property (disable iff (!rst_n)
+      rst_n && sym_valid && !sym_ready |=> sym_valid && $stable(sym));
 
   a_dump_hold :
-  assert property (disable iff (!rst_n) dump_valid && !dump_ready |=> dump_valid && $stable(dump));
+  assert property (disable iff (!rst_n)
+      rst_n && dump_valid && !dump_ready |=> dump_valid && $stable(dump));
 
   a_ready_with_valid :
   assert property (disable iff (!rst_n)
@@ -90,7 +95,7 @@ module lnt_dma_chk
 
   // Address channel
   a_aw_hold :
-  assert property (disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+  assert property (disable iff (!rst_n) rst_n && awvalid && !awready |=> awvalid && $stable(
       {awid, awaddr, awlen, awsize, awburst, awcache, awprot}
   ));
 
@@ -107,7 +112,7 @@ module lnt_dma_chk
 
   // Data channel
   a_w_hold :
-  assert property (disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+  assert property (disable iff (!rst_n) rst_n && wvalid && !wready |=> wvalid && $stable(
       {wdata, wstrb, wlast}
   ));
 

@@ -67,7 +67,7 @@ module lnt_reg_if_chk
 
   // Request held with a stable payload until taken
   a_req_stable :
-  assert property (disable iff (!rst_n) req_valid && !req_ready |=> req_valid && $stable(
+  assert property (disable iff (!rst_n) rst_n && req_valid && !req_ready |=> req_valid && $stable(
       req_write
   ) && $stable(
       req_addr
