@@ -93,37 +93,37 @@ Offsets count from the cycle after the start. The table lists the shared units.
      - CORDIC: late sum. Power: combined pilot prompt
      - Magnitude of L, at 27
    * - 0 to 2
-     - Products of E, L and P of the FLL code with the previous sums
-     - S of the one-epoch FLL, at 5
+     - Operands of E, L and P of the FLL code and of the previous sums
+     - S of the one-epoch FLL, at 7
    * - 3
      - CORDIC: FLL cross and dot. Integration taken, previous sums written
      - e_fll, at 28
    * - 4
      - CORDIC: combined pilot prompt
      - Angle of P_C, e_pll and e_sc_noncoherent, at 29
-   * - 7
+   * - 8
      - CORDIC: S
-     - e_fll_long, at 32
-   * - 10
+     - e_fll_long, at 33
+   * - 11
      - State RAM read
-     - Smoothed sums of the channel, held from 12
-   * - 12 to 16
+     - Smoothed sums of the channel, held from 13
+   * - 13 to 17
      - Smoothing chain, one sum per cycle
-     - Updated sums at 17 to 21
-   * - 18, 21
+     - Updated sums at 18 to 22
+   * - 19, 22
      - Level of Nbar, then of Pbar - Nbar
-     - C/N0 at 31
-   * - 21
-     - CORDIC: Ibar / Pbar
-     - pll_metric, at 46
+     - C/N0 at 32
    * - 22
+     - CORDIC: Ibar / Pbar
+     - pll_metric, at 47
+   * - 23
      - CORDIC: Jbar / Kbar. State RAM write
-     - sc_metric, at 47
+     - sc_metric, at 48
    * - 28
      - CORDIC: (abs E - abs L) / (abs E + abs L)
      - dll, at 53
 
-The CORDIC issues use the residues 0 to 7 and 12 of the period. The package
+The CORDIC issues use the residues 0 to 4, 6 to 8 and 12 of the period. The package
 lnt_disc_pkg holds the issue offsets, and an elaboration check refuses a set
 of offsets that collide. The last result is written on offset 53, so the
 record is offered on offset 54, 55 cycles after the start.
@@ -138,15 +138,31 @@ on the start cycle and again on offsets 0 and 1, so the RAM holds it on its
 output through the three product offsets without a copy, and the new row is
 written on offset 3. The next read of that channel is at least a period later.
 
-On offsets 0, 1 and 2 the early, late and prompt sums go through the FLL
-product unit of lnt_dump (lnt_dump_fll, here 28 bits wide), which gives
-``X_k conj(X_k-1)`` exact two cycles later as dot (real part) and cross
-(imaginary part). An accumulator adds the three, so S is ready on offset 5 and
-waits for the free CORDIC residue 7. When the previous row does not qualify
-(another generation, a gap in the tags, a record longer than one epoch, a
-change of prompt, or a first record), the previous sums are replaced by zero,
-so S is 0 and the CORDIC gives an angle of 0 with no special case. The result
-is the two-quadrant angle shifted right by one.
+On offsets 0, 1 and 2 the early, late and prompt sums and the matching
+previous sums are selected and registered. The integration is read in place
+from lnt_dump's queue, so this register keeps its wide fan-out away from the
+multipliers. When the previous row does not qualify (another generation, a gap
+in the tags, a record longer than one epoch, a change of prompt, or a first
+record), the previous sums are registered as zero, so S is 0 and the CORDIC
+gives an angle of 0 with no special case.
+
+``S = sum of X_k conj(X_k-1)`` over the three codes is then formed exactly in
+four stages, with dot as its real part and cross as its imaginary part:
+
+#. Each 28-bit sum is cut into a signed top piece of 10 bits and two unsigned
+   pieces of 9 bits, and the four real products (Re Re, Im Im, Im Re, Re Im)
+   give 36 partial products of at most 10 x 10 bits.
+#. The partial products are added by weight (2^0, 2^9 up to 2^36) into five
+   25-bit class sums for dot and five for cross. The first code loads the
+   class sums and the other two add to them.
+#. The low 29 bits of S are added from the classes, with a carry of two bits.
+#. The high part is added from the classes and the carry, and S is sign
+   extended from 58 bits.
+
+S is complete on offset 7 and waits for the free CORDIC residue 8. The result
+is the two-quadrant angle shifted right by one. Every register that feeds the
+multipliers drives more than 60 multiplier inputs, so the operands of the two
+cross products come from a second, kept copy of the operand registers.
 
 We keep only 28 bits of each sum. A one-epoch sum is two wrapped 26-bit
 partial sums, and P_C adds 3/8 of one more, so every sum that can take part is
@@ -187,7 +203,10 @@ Fold
 Iterations
    Twenty stages drive y to zero, with one add on each of x, y and z per
    stage. The angle steps are atan(2^-i) in 2^-32 cycle, and the linear steps
-   are 2^(31-i) in ratio units.
+   are 2^(31-i) in ratio units. The direction of a stage (the sign of its y)
+   and the linear flag would each load about a hundred bits of the stage. We
+   register them in six copies, one for each half of x, y and z, and mark the
+   copies to be kept, so that the carry chains start without a wide fan-out.
 
 Format
    The output stage gives the four-quadrant angle, the two-quadrant angle, the
@@ -209,18 +228,19 @@ Powers, lock sums and C/N0
 
 The power unit takes one complex prompt per cycle and gives ``re^2 + im^2``
 and ``re^2 - im^2`` exactly. Each 32-bit magnitude is split into 16-bit halves,
-and its square is put together from three 16x16 partial products, the middle
-one entering twice. The low and high words of each square are added in
-separate stages, and the 66-bit sum and difference take two more, so every
-stage holds at most one add of about 33 bits.
+and its square is put together from three 16x16 products, the middle one
+entering twice. Each of these is formed from two 16x8 products in one stage
+and added up in the next. The low and high words of each square are added in
+separate stages, and the 66-bit sum and difference take two more, so the unit
+has seven stages and every stage holds at most one add of about 33 bits.
 
 The noise power against the pilot prompt is scaled as ``n + ((9 n) >> 6)``,
 which equals ``(73 n) >> 6`` exactly.
 
 The five smoothed sums of a channel (Nbar, Pbar, Kbar, Ibar, Jbar) are 66-bit
 values in one 330-bit word of a 24-word lnt_ram_1r1w. A record reads the word
-on offset 10, runs the five sums one per cycle through a chain of subtract,
-arithmetic shift by SH and add, and writes the word back on offset 22. A record
+on offset 11, runs the five sums one per cycle through a chain of subtract,
+arithmetic shift by SH and add, and writes the word back on offset 23. A record
 with first = 1 feeds zero as the old sum and skips the shift, so the chain
 loads the new value. Records of one channel are at least an epoch apart, so a
 read never meets a pending write of the same channel.

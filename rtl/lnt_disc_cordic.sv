@@ -42,8 +42,24 @@ module lnt_disc_cordic
   localparam ratio_t RATIO_MAX = ratio_t'({1'b0, {(RATIO_W - 1) {1'b1}}});
   localparam ratio_t RATIO_MIN = ratio_t'({1'b1, {(RATIO_W - 1) {1'b0}}});
 
+  // Copies of the steering bits of an iteration, one for each half of each
+  // word. The halves are LOW_W and HIGH_W bits wide.
+  localparam int unsigned LOW_W = WORK_W / 2;
+  localparam int unsigned HIGH_W = WORK_W - LOW_W;
+  localparam int unsigned X_LOW = 0;
+  localparam int unsigned X_HIGH = 1;
+  localparam int unsigned Y_LOW = 2;
+  localparam int unsigned Y_HIGH = 3;
+  localparam int unsigned Z_LOW = 4;
+  localparam int unsigned Z_HIGH = 5;
+  localparam int unsigned COPIES = 6;
+
   if (CORDIC_ITER > MAX_ITER) begin : g_iter_check
     $error("lnt_disc_cordic has arctangent steps for at most 24 iterations");
+  end
+
+  if (Z_W != WORK_W) begin : g_width_check
+    $error("lnt_disc_cordic needs angle and working words of one width");
   end
 
   typedef struct packed {
@@ -105,6 +121,26 @@ module lnt_disc_cordic
     return WORK_W'((value <<< shift) >>> WINDOW_LSB);
   endfunction
 
+  // a + b, or a - b where the two halves of subtract are set
+  function automatic logic [WORK_W-1:0] add_steered(logic [WORK_W-1:0] a, logic [WORK_W-1:0] b,
+                                                    logic subtract_low, logic subtract_high);
+    logic [WORK_W-1:0] operand;
+    operand = b ^ {{HIGH_W{subtract_high}}, {LOW_W{subtract_low}}};
+    return a + operand + WORK_W'(subtract_low);
+  endfunction
+
+  // Steering bits of the next iteration from the sign of its y
+  function automatic logic [COPIES-1:0] subtract_copies(logic y_negative);
+    logic [COPIES-1:0] copies;
+    copies[X_LOW]  = y_negative;
+    copies[X_HIGH] = y_negative;
+    copies[Y_LOW]  = !y_negative;
+    copies[Y_HIGH] = !y_negative;
+    copies[Z_LOW]  = y_negative;
+    copies[Z_HIGH] = y_negative;
+    return copies;
+  endfunction
+
   logic [LAST_STAGE:0] valid_q;
   flags_t flags_q[LAST_STAGE+1];
 
@@ -120,6 +156,13 @@ module lnt_disc_cordic
   work_t x_q[CORDIC_ITER+1];
   work_t y_q[CORDIC_ITER+1];
   logic [Z_W-1:0] z_q[CORDIC_ITER+1];
+
+  // The direction and the mode each reach about a hundred bits of an
+  // iteration. Each half word gets its own copy of them, kept so that
+  // synthesis does not merge the copies into one heavily loaded register.
+  (* keep *) logic [COPIES-1:0] subtract_q[CORDIC_ITER];
+  (* keep *) logic [COPIES-1:0] linear_q[CORDIC_ITER];
+  work_t fold_y;
 
   flags_t last;
   angle_t angle;
@@ -171,44 +214,65 @@ module lnt_disc_cordic
 
   // Fold into the right half plane. The ratio does not change and the angle
   // starts from half a cycle.
+  assign fold_y = (scaled_x_q < 0) ? -scaled_y_q : scaled_y_q;
+
   always_ff @(posedge clk) begin
     if (scaled_x_q < 0) begin
       x_q[0] <= -scaled_x_q;
-      y_q[0] <= -scaled_y_q;
       z_q[0] <= flags_q[FOLD_STAGE-1].linear ? '0 : HALF_CYCLE;
     end else begin
       x_q[0] <= scaled_x_q;
-      y_q[0] <= scaled_y_q;
       z_q[0] <= '0;
     end
+    y_q[0] <= fold_y;
+    subtract_q[0] <= subtract_copies(fold_y < 0);
+    linear_q[0] <= {COPIES{flags_q[FOLD_STAGE-1].linear}};
   end
 
   // Iterations, driving y to zero
   for (genvar k = 0; k < CORDIC_ITER; k++) begin : g_iter
+    localparam logic [Z_W-1:0] LINEAR_STEP = Z_W'(1) << (RATIO_FRAC_W - k);
+    localparam logic [Z_W-1:0] CIRCULAR_STEP = atan_step(k);
+
+    logic [COPIES-1:0] subtract;
+    logic [COPIES-1:0] linear;
     work_t x_step;
     work_t y_step;
     logic [Z_W-1:0] z_step;
-    logic up;
+    logic [WORK_W-1:0] x_kept;
+    logic [WORK_W-1:0] x_sum;
+    logic [WORK_W-1:0] y_sum;
 
+    assign subtract = subtract_q[k];
+    assign linear = linear_q[k];
     assign x_step = x_q[k] >>> k;
     assign y_step = y_q[k] >>> k;
-    assign z_step = flags_q[FOLD_STAGE+k].linear ? Z_W'(1) << (RATIO_FRAC_W - k) : atan_step(k);
-    assign up = !y_q[k][WORK_W-1];
+    assign z_step = {
+      linear[Z_HIGH] ? LINEAR_STEP[Z_W-1:LOW_W] : CIRCULAR_STEP[Z_W-1:LOW_W],
+      linear[Z_LOW] ? LINEAR_STEP[LOW_W-1:0] : CIRCULAR_STEP[LOW_W-1:0]
+    };
+
+    assign x_sum = add_steered(unsigned'(x_q[k]), unsigned'(y_step), subtract[X_LOW],
+                               subtract[X_HIGH]);
+    assign y_sum = add_steered(unsigned'(y_q[k]), unsigned'(x_step), subtract[Y_LOW],
+                               subtract[Y_HIGH]);
+
+    // A ratio keeps x
+    assign x_kept = unsigned'(x_q[k]);
 
     always_ff @(posedge clk) begin
-      if (flags_q[FOLD_STAGE+k].linear) begin
-        x_q[k+1] <= x_q[k];
-      end else if (up) begin
-        x_q[k+1] <= x_q[k] + y_step;
-      end else begin
-        x_q[k+1] <= x_q[k] - y_step;
-      end
-      if (up) begin
-        y_q[k+1] <= y_q[k] - x_step;
-        z_q[k+1] <= z_q[k] + z_step;
-      end else begin
-        y_q[k+1] <= y_q[k] + x_step;
-        z_q[k+1] <= z_q[k] - z_step;
+      x_q[k+1] <= signed'({
+        linear[X_HIGH] ? x_kept[WORK_W-1:LOW_W] : x_sum[WORK_W-1:LOW_W],
+        linear[X_LOW] ? x_kept[LOW_W-1:0] : x_sum[LOW_W-1:0]
+      });
+      y_q[k+1] <= signed'(y_sum);
+      z_q[k+1] <= add_steered(z_q[k], z_step, subtract[Z_LOW], subtract[Z_HIGH]);
+    end
+
+    if (k < CORDIC_ITER - 1) begin : g_steer
+      always_ff @(posedge clk) begin
+        subtract_q[k+1] <= subtract_copies(y_sum[WORK_W-1]);
+        linear_q[k+1] <= {COPIES{flags_q[FOLD_STAGE+k].linear}};
       end
     end
   end

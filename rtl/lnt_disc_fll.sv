@@ -27,18 +27,44 @@ module lnt_disc_fll
     input fll_terms_t pilot_re,
     input fll_terms_t pilot_im,
 
-    // S, complete on offset AT_FLL_PROMPT + 3 and held for the period
+    // S, complete on offset AT_FLL_PROMPT + 5 and held for the period
     output logic signed [FLL_W-1:0] s_re,
     output logic signed [FLL_W-1:0] s_im
 );
 
-  localparam int unsigned LAST_AT = AT_TAKE;
   localparam int unsigned CHANNEL_CODES = 1 << CHAN_W;
   localparam int unsigned FRAME_LAST = EPOCHS_PER_FRAME - 1;
 
+  // Operands are cut into a signed top piece and two unsigned pieces, so
+  // every partial product is at most 10 x 10 bits
+  localparam int unsigned PIECE_W = 9;
+  localparam int unsigned PIECES = 3;
+  localparam int unsigned CLASSES = 2 * PIECES - 1;
+  localparam int unsigned PART_W = 2 * PIECE_W + 2;
+
+  // A class adds at most six parts per product, three products per record
+  localparam int unsigned CLASS_W = PART_W + 5;
+
+  // S is below 2^57 in magnitude. It is put together from a low and a high
+  // half in two stages.
+  localparam int unsigned S_W = 58;
+  localparam int unsigned LOW_W = 29;
+  localparam int unsigned HIGH_W = S_W - LOW_W + 1;
+  localparam int unsigned CARRY_W = 2;
+
+  // Offsets of the product pipeline
+  localparam int unsigned AT_PARTS = AT_FLL_EARLY + 2;
+  localparam int unsigned AT_JOIN_LOW = AT_FLL_PROMPT + 3;
+  localparam int unsigned AT_JOIN_HIGH = AT_FLL_PROMPT + 4;
+  localparam int unsigned LAST_AT = AT_JOIN_HIGH;
+
   if ((AT_FLL_EARLY != 0) || (AT_FLL_LATE != 1) || (AT_FLL_PROMPT != 2) ||
-      (AT_TAKE != 3) || (AT_FLL_LONG < AT_FLL_PROMPT + 3)) begin : g_schedule_check
+      (AT_TAKE != 3) || (AT_FLL_LONG < AT_JOIN_HIGH + 1)) begin : g_schedule_check
     $error("lnt_disc_fll: the product schedule does not match the offsets");
+  end
+
+  if (FLL_SUM_W != (PIECES - 1) * PIECE_W + PIECE_W + 1) begin : g_piece_check
+    $error("lnt_disc_fll: the pieces do not cover a sum");
   end
 
   typedef struct packed {
@@ -50,8 +76,77 @@ module lnt_disc_fll
     fll_terms_t sum_im;
   } previous_t;
 
+  typedef logic signed [PIECE_W:0] piece_t;
+  typedef logic signed [PART_W-1:0] part_t;
+  typedef logic signed [CLASS_W-1:0] class_t;
+  typedef piece_t [PIECES-1:0] pieces_t;
+  typedef part_t [PIECES-1:0][PIECES-1:0] parts_t;
+  typedef class_t [CLASSES-1:0] classes_t;
+
   function automatic logic [EPOCH_W-1:0] next_epoch(logic [EPOCH_W-1:0] tag);
     return (tag == EPOCH_W'(FRAME_LAST)) ? '0 : tag + 1'b1;
+  endfunction
+
+  function automatic pieces_t cut(fll_sum_t value);
+    pieces_t pieces;
+    for (int unsigned p = 0; p < PIECES - 1; p++) begin
+      pieces[p] = signed'({1'b0, value[p*PIECE_W+:PIECE_W]});
+    end
+    pieces[PIECES-1] = value[FLL_SUM_W-1-:PIECE_W+1];
+    return pieces;
+  endfunction
+
+  function automatic parts_t multiply(fll_sum_t a, fll_sum_t b);
+    pieces_t a_pieces;
+    pieces_t b_pieces;
+    parts_t parts;
+    a_pieces = cut(a);
+    b_pieces = cut(b);
+    for (int unsigned i = 0; i < PIECES; i++) begin
+      for (int unsigned j = 0; j < PIECES; j++) begin
+        parts[i][j] = PART_W'(a_pieces[i] * b_pieces[j]);
+      end
+    end
+    return parts;
+  endfunction
+
+  // Parts of weight 2^(PIECE_W c) of a sum or a difference of two products
+  function automatic class_t class_sum(parts_t a, parts_t b, logic subtract, int unsigned c);
+    class_t sum;
+    sum = '0;
+    for (int unsigned i = 0; i < PIECES; i++) begin
+      for (int unsigned j = 0; j < PIECES; j++) begin
+        if (i + j == c) begin
+          sum = sum + CLASS_W'(a[i][j]);
+          sum = subtract ? sum - CLASS_W'(b[i][j]) : sum + CLASS_W'(b[i][j]);
+        end
+      end
+    end
+    return sum;
+  endfunction
+
+  // Low LOW_W bits of the classes, and their carry into the high half
+  function automatic logic [LOW_W+CARRY_W-1:0] join_low(classes_t classes);
+    logic [LOW_W+CARRY_W-1:0] sum;
+    logic [LOW_W-1:0] term;
+    sum = '0;
+    for (int unsigned c = 0; c < CLASSES; c++) begin
+      term = unsigned'(LOW_W'(S_W'(classes[c]) <<< (c * PIECE_W)));
+      sum  = sum + (LOW_W + CARRY_W)'(term);
+    end
+    return sum;
+  endfunction
+
+  function automatic logic signed [HIGH_W-1:0] join_high(classes_t classes,
+                                                         logic [CARRY_W-1:0] carry);
+    logic signed [HIGH_W-1:0] sum;
+    logic signed [S_W-1:0] term;
+    sum = signed'(HIGH_W'(carry));
+    for (int unsigned c = 0; c < CLASSES; c++) begin
+      term = S_W'(classes[c]) <<< (c * PIECE_W);
+      sum  = sum + HIGH_W'(term >>> LOW_W);
+    end
+    return sum;
   endfunction
 
   logic [LAST_AT:0] at_q;
@@ -69,9 +164,24 @@ module lnt_disc_fll
   fll_sum_t now_im;
   fll_sum_t then_re;
   fll_sum_t then_im;
-  logic signed [FLL_W-1:0] product_cross;
-  logic signed [FLL_W-1:0] product_dot;
-  logic [2:0] sum_step_q;
+  fll_sum_t now_re_q;
+  fll_sum_t now_im_q;
+  fll_sum_t then_re_q;
+  fll_sum_t then_im_q;
+  (* keep *) fll_sum_t now_re_copy_q;
+  (* keep *) fll_sum_t now_im_copy_q;
+  (* keep *) fll_sum_t then_re_copy_q;
+  (* keep *) fll_sum_t then_im_copy_q;
+
+  parts_t re_re_q;
+  parts_t im_im_q;
+  parts_t im_re_q;
+  parts_t re_im_q;
+  logic parts_valid;
+  classes_t dot_q;
+  classes_t cross_q;
+  logic [LOW_W+CARRY_W-1:0] dot_low_q;
+  logic [LOW_W+CARRY_W-1:0] cross_low_q;
 
   // Offsets after the start
   always_ff @(posedge clk) begin
@@ -129,7 +239,7 @@ module lnt_disc_fll
   assign usable = known_q[channel] && !first && current.one_epoch && previous.one_epoch &&
       (previous.gen == gen) && (previous.next_epoch == epoch) && (previous.pilot == pilot_q);
 
-  // Products X_k conj(X_k-1): dot is the real part and cross the imaginary
+  // Operands of X_k conj(X_k-1), registered before the product
   assign product_start = at_q[AT_FLL_EARLY] || at_q[AT_FLL_LATE] || at_q[AT_FLL_PROMPT];
 
   always_comb begin
@@ -149,42 +259,69 @@ module lnt_disc_fll
       then_re = previous.sum_re[FLL_PROMPT];
       then_im = previous.sum_im[FLL_PROMPT];
     end
-    if (!product_start || !usable) begin
+    if (!usable) begin
       then_re = '0;
       then_im = '0;
     end
   end
 
-  lnt_dump_fll #(
-      .PROMPT_W(FLL_SUM_W)
-  ) u_product (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .start    (product_start),
-      .h1_re    (then_re),
-      .h1_im    (then_im),
-      .h2_re    (now_re),
-      .h2_im    (now_im),
-      .cross_sum(product_cross),
-      .dot_sum  (product_dot)
-  );
-
-  // Sum of the three products, two cycles behind their operands
+  // Each operand reaches 60 and more multiplier inputs. The copies for the
+  // cross products halve that load, and are kept so that synthesis does not
+  // merge them back.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sum_step_q <= '0;
-    end else begin
-      sum_step_q <= {sum_step_q[1:0], at_q[AT_FLL_LATE]};
+    if (product_start) begin
+      now_re_q <= now_re;
+      now_im_q <= now_im;
+      then_re_q <= then_re;
+      then_im_q <= then_im;
+      now_re_copy_q <= now_re;
+      now_im_copy_q <= now_im;
+      then_re_copy_q <= then_re;
+      then_im_copy_q <= then_im;
+    end
+  end
+
+  // Partial products
+  always_ff @(posedge clk) begin
+    if (at_q[AT_FLL_EARLY+1] || at_q[AT_FLL_LATE+1] || at_q[AT_FLL_PROMPT+1]) begin
+      re_re_q <= multiply(now_re_q, then_re_q);
+      im_im_q <= multiply(now_im_q, then_im_q);
+      im_re_q <= multiply(now_im_copy_q, then_re_copy_q);
+      re_im_q <= multiply(now_re_copy_q, then_im_copy_q);
+    end
+  end
+
+  // Dot (real part) and cross (imaginary part) by weight, summed over the
+  // three products
+  assign parts_valid = at_q[AT_PARTS] || at_q[AT_PARTS+1] || at_q[AT_PARTS+2];
+
+  always_ff @(posedge clk) begin
+    if (parts_valid) begin
+      for (int unsigned c = 0; c < CLASSES; c++) begin
+        dot_q[c] <= (at_q[AT_PARTS] ? class_t'(0) : dot_q[c]) +
+            class_sum(re_re_q, im_im_q, 1'b0, c);
+        cross_q[c] <= (at_q[AT_PARTS] ? class_t'(0) : cross_q[c]) +
+            class_sum(im_re_q, re_im_q, 1'b1, c);
+      end
+    end
+  end
+
+  // S from its classes, low half first
+  always_ff @(posedge clk) begin
+    if (at_q[AT_JOIN_LOW]) begin
+      dot_low_q   <= join_low(dot_q);
+      cross_low_q <= join_low(cross_q);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (sum_step_q[0]) begin
-      s_re <= product_dot;
-      s_im <= product_cross;
-    end else if (sum_step_q[1] || sum_step_q[2]) begin
-      s_re <= s_re + product_dot;
-      s_im <= s_im + product_cross;
+    if (at_q[AT_JOIN_HIGH]) begin
+      s_re <= signed'({
+        (FLL_W - LOW_W)'(join_high(dot_q, dot_low_q[LOW_W+:CARRY_W])), dot_low_q[LOW_W-1:0]
+      });
+      s_im <= signed'({
+        (FLL_W - LOW_W)'(join_high(cross_q, cross_low_q[LOW_W+:CARRY_W])), cross_low_q[LOW_W-1:0]
+      });
     end
   end
 

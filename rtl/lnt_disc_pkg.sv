@@ -34,7 +34,7 @@ package lnt_disc_pkg;
 
   // Pipeline depths of lnt_disc_power and lnt_disc_log. They are fixed by
   // the stages written there, and the schedule below relies on them.
-  localparam int unsigned POWER_LATENCY = 6;
+  localparam int unsigned POWER_LATENCY = 7;
   localparam int unsigned LOG_LATENCY = 7;
 
   // Levels in 2^-16 dB
@@ -78,12 +78,12 @@ package lnt_disc_pkg;
   localparam int unsigned AT_PROMPT_PILOT = 4;
   localparam int unsigned AT_TAKE = 3;
 
-  // One-epoch FLL: products of early, late and prompt with the previous sums
-  // on offsets 0 to 2, their sum complete on offset 5, issued on a free offset
+  // One-epoch FLL: operands of early, late and prompt with the previous sums
+  // taken on offsets 0 to 2, their sum complete on offset 7, issued on a free offset
   localparam int unsigned AT_FLL_EARLY = 0;
   localparam int unsigned AT_FLL_LATE = 1;
   localparam int unsigned AT_FLL_PROMPT = 2;
-  localparam int unsigned AT_FLL_LONG = 7;
+  localparam int unsigned AT_FLL_LONG = 8;
   localparam int unsigned AT_DLL = AT_LATE + CORDIC_LATENCY + 1;
 
   localparam int unsigned AT_POWER_B1I = 0;

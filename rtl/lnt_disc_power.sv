@@ -1,6 +1,7 @@
 // Power and real part of the square of one complex prompt per cycle:
 // sum = re^2 + im^2 and diff = re^2 - im^2, exact. Each 32-bit square is
-// built from three 16x16 partial products.
+// built from three 16x16 products, and each of these from two 16x8 products
+// one stage earlier.
 module lnt_disc_power
   import lnt_disc_pkg::*;
 (
@@ -21,6 +22,8 @@ module lnt_disc_power
   // The middle product enters the square twice, at bit HALF_W
   localparam int unsigned MIDDLE_SHIFT = HALF_W + 1;
   localparam int unsigned PART_COUNT = 2;
+  localparam int unsigned BYTE_W = HALF_W / 2;
+  localparam int unsigned SLICE_W = HALF_W + BYTE_W;
 
   typedef struct packed {
     logic [PRODUCT_W-1:0] high;
@@ -28,7 +31,20 @@ module lnt_disc_power
     logic [PRODUCT_W-1:0] low;
   } partial_t;
 
+  // Products of a half by the upper and the lower byte of a half
+  typedef struct packed {
+    logic [SLICE_W-1:0] upper;
+    logic [SLICE_W-1:0] lower;
+  } slices_t;
+
+  typedef struct packed {
+    slices_t high;
+    slices_t middle;
+    slices_t low;
+  } sliced_t;
+
   logic [PART_COUNT-1:0][MAG_W-1:0] magnitude_q;
+  sliced_t [PART_COUNT-1:0] sliced_q;
   partial_t [PART_COUNT-1:0] partial_q;
   logic [PART_COUNT-1:0][LOW_W-1:0] low_q;
   logic [PART_COUNT-1:0][PRODUCT_W-1:0] high_q;
@@ -46,14 +62,32 @@ module lnt_disc_power
   end
 
   // Partial products
+  function automatic slices_t slice_product(logic [HALF_W-1:0] a, logic [HALF_W-1:0] b);
+    slices_t slices;
+    slices.upper = SLICE_W'(a) * SLICE_W'(b[HALF_W-1:BYTE_W]);
+    slices.lower = SLICE_W'(a) * SLICE_W'(b[BYTE_W-1:0]);
+    return slices;
+  endfunction
+
+  function automatic logic [PRODUCT_W-1:0] join_slices(slices_t slices);
+    return (PRODUCT_W'(slices.upper) << BYTE_W) + PRODUCT_W'(slices.lower);
+  endfunction
+
   always_ff @(posedge clk) begin
     for (int unsigned p = 0; p < PART_COUNT; p++) begin
-      partial_q[p].high <= PRODUCT_W'(magnitude_q[p][MAG_W-1:HALF_W]) *
-          PRODUCT_W'(magnitude_q[p][MAG_W-1:HALF_W]);
-      partial_q[p].middle <= PRODUCT_W'(magnitude_q[p][MAG_W-1:HALF_W]) *
-          PRODUCT_W'(magnitude_q[p][HALF_W-1:0]);
-      partial_q[p].low <= PRODUCT_W'(magnitude_q[p][HALF_W-1:0]) *
-          PRODUCT_W'(magnitude_q[p][HALF_W-1:0]);
+      sliced_q[p].high <= slice_product(magnitude_q[p][MAG_W-1:HALF_W],
+                                        magnitude_q[p][MAG_W-1:HALF_W]);
+      sliced_q[p].middle <= slice_product(magnitude_q[p][MAG_W-1:HALF_W],
+                                          magnitude_q[p][HALF_W-1:0]);
+      sliced_q[p].low <= slice_product(magnitude_q[p][HALF_W-1:0], magnitude_q[p][HALF_W-1:0]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned p = 0; p < PART_COUNT; p++) begin
+      partial_q[p].high <= join_slices(sliced_q[p].high);
+      partial_q[p].middle <= join_slices(sliced_q[p].middle);
+      partial_q[p].low <= join_slices(sliced_q[p].low);
     end
   end
 
