@@ -1,9 +1,11 @@
 // One NCO lane, serving the eight slots of one correlator engine. The contexts
-// sit in a 1R1W RAM. The context of slot s is read in cycle s of the round,
+// sit in 1R1W arrays. The context of slot s is read in cycle s of the round,
 // reaches stage 1 from the registered read port, is advanced by one sample over
 // three stages and is written back in cycle s+3, so the write port is free in
 // cycles 1 and 2 and the read port in cycles 8 and 9. Stage 1 also decides the
 // dump, reads the slot's pending shadow there and sends the slot record on.
+// Stage 1 works on the word as read, and a word that is not known is replaced
+// by zero only where the stage's results are registered.
 module lnt_nco_lane
   import lnt_pkg::*;
   import lnt_nco_pkg::*;
@@ -72,19 +74,75 @@ module lnt_nco_lane
   localparam int unsigned B1C_OFFSET_W = FRAC_W - SPACING_B1C_LSB;
   localparam int unsigned BOC6_W = FRAC_W + 3;
 
+  // Cycle counts one below and up to two above, worked out a stage ahead of
+  // the carrier update, which moves the count by -1 to +2
+  typedef struct packed {
+    logic [CYCLES_W-1:0] down;
+    logic [CYCLES_W-1:0] up;
+    logic [CYCLES_W-1:0] up_two;
+  } cycles_next_t;
+
+  function automatic cycles_next_t cycles_around(logic [CYCLES_W-1:0] cycles);
+    cycles_next_t next;
+    next.down = cycles - 1'b1;
+    next.up = cycles + 1'b1;
+    next.up_two = cycles + {{(CYCLES_W - 2) {1'b0}}, 2'd2};
+    return next;
+  endfunction
+
+  // The count after one sample, from the sign of the word, the carry of the
+  // phase sum and the carry of a half-cycle step
+  function automatic logic [CYCLES_W-1:0] cycles_after(logic [CYCLES_W-1:0] cycles,
+                                                       cycles_next_t next, logic negative,
+                                                       logic carry, logic step_carry);
+    logic [2:0] moves;
+    moves = {negative, carry, step_carry};
+    case (moves)
+      3'b000, 3'b101, 3'b110: return cycles;
+      3'b100: return next.down;
+      3'b111, 3'b010, 3'b001: return next.up;
+      default: return next.up_two;
+    endcase
+  endfunction
+
+  // Carry out of a code NCO sum by a prefix tree. The dump decision hangs on
+  // it, and synthesis would take it from the end of a ripple chain.
+  function automatic logic carry_out(logic [FRAC_W-1:0] a, logic [FRAC_W-1:0] b);
+    logic [FRAC_W-1:0] carry_made;
+    logic [FRAC_W-1:0] carry_passed;
+    carry_made   = a & b;
+    carry_passed = a | b;
+    for (int level = 0; level < $clog2(FRAC_W); level++) begin
+      for (int bit_index = FRAC_W - 1; bit_index >= (1 << level); bit_index--) begin
+        carry_made[bit_index] = carry_made[bit_index] ||
+            (carry_passed[bit_index] && carry_made[bit_index-(1<<level)]);
+        carry_passed[bit_index] = carry_passed[bit_index] && carry_passed[bit_index-(1<<level)];
+      end
+    end
+    return carry_made[FRAC_W-1];
+  endfunction
+
+  // We split the contexts across arrays of at most 4,096 bits, which the RAM
+  // wrapper builds from flops. A single array of eight words would take
+  // eleven 128-word register-file macros and use eight words of each.
+  localparam int unsigned CONTEXT_W = $bits(context_t);
+  localparam int unsigned PART_BITS = 4096;
+  localparam int unsigned CONTEXT_PARTS = (NUM_SLOTS * CONTEXT_W + PART_BITS - 1) / PART_BITS;
+  localparam int unsigned PART_W = (CONTEXT_W + CONTEXT_PARTS - 1) / CONTEXT_PARTS;
+
   // Context array
   logic ram_wr_enable;
   logic [SLOT_W-1:0] ram_wr_addr;
-  context_t ram_wr_data;
+  logic [CONTEXT_W-1:0] ram_wr_data;
   logic ram_rd_enable;
   logic [SLOT_W-1:0] ram_rd_addr;
-  context_t ram_rd_data;
-  logic read_collides;
+  logic [CONTEXT_W-1:0] ram_rd_data;
+  logic wb_select_q;
   logic host_read;
   logic host_read_q;
   logic [NUM_SLOTS-1:0] written_q;
   logic read_known_q;
-  context_t read_context;
+  logic collided_q;
 
   // Stage 1, the context as read
   logic s1_valid_q;
@@ -96,13 +154,15 @@ module lnt_nco_lane
   logic s1_latch_q;
 
   logic s1_alive;
-  logic [FRAC_W:0] frac_sum;
+  logic [FRAC_W-1:0] frac_sum;
   logic code_carry;
   logic half_end;
   logic epoch_end;
   logic dump;
   logic [PHASE_W:0] b1c_phase_sum;
   logic [PHASE_W:0] b1i_phase_sum;
+  cycles_next_t b1c_cycles_next;
+  cycles_next_t b1i_cycles_next;
   logic [TICK_W-1:0] ticks_last;
   logic [TICK_W-1:0] tick_up;
   logic [TICK_W-1:0] tick_down;
@@ -120,7 +180,6 @@ module lnt_nco_lane
   logic [TICK_W-1:0] b1c_tick_e;
   logic [TICK_W-1:0] b1c_tick_l;
   logic [BOC6_W-1:0] boc6_sum;
-  logic [PHASE_W-1:0] delay_resid;
   slot_t record;
 
   // Stage 2, the update
@@ -137,6 +196,8 @@ module lnt_nco_lane
   logic [FRAC_W-1:0] s2_frac_q;
   logic [PHASE_W:0] s2_b1c_sum_q;
   logic [PHASE_W:0] s2_b1i_sum_q;
+  cycles_next_t s2_b1c_cycles_q;
+  cycles_next_t s2_b1i_cycles_q;
   logic [TICK_W-1:0] s2_tick_up_q;
   logic [EPOCH_TICK_W-1:0] s2_epoch_tick_up_q;
   wipe_t s2_wipe_now_q;
@@ -148,10 +209,10 @@ module lnt_nco_lane
   logic s2_pilot_confirmed_q;
 
   context_t update;
-  logic [CYCLES_W-1:0] b1c_cycles_sum;
-  logic [CYCLES_W-1:0] b1i_cycles_sum;
   logic step_b1c;
   logic step_b1i;
+  logic [PHASE_W-1:0] code_delay;
+  logic [PHASE_W-1:0] phase_gap;
 
   // Stage 3, wrap-up and write-back
   logic s3_valid_q;
@@ -161,65 +222,76 @@ module lnt_nco_lane
   logic s3_alive_q;
   logic s3_latch_q;
   logic s3_epoch_end_q;
-  logic s3_b1c_step_carry_q;
-  logic s3_b1i_step_carry_q;
+  logic s3_dump_q;
+  logic [PHASE_W-1:0] s3_code_delay_q;
+  logic [PHASE_W-1:0] s3_phase_gap_q;
 
   context_t write_back;
   logic s3_alive;
   logic [EPOCH_MOD_W-1:0] epoch_mod_next;
 
   // Context array. The write-back owns the write port, and the host takes the
-  // cycles it leaves.
+  // cycles it leaves. The data select has a register of its own, so the read
+  // checks below do not sit behind its buffer tree.
   assign host_wr_grant = host_wr_en && !s3_valid_q;
   assign ram_wr_enable = s3_alive || host_wr_grant;
   assign ram_wr_addr = s3_valid_q ? s3_slot_q : host_wr_slot;
-  assign ram_wr_data = s3_valid_q ? write_back : host_wr_data;
+  assign ram_wr_data = wb_select_q ? write_back : host_wr_data;
 
-  // A read of the word being written in the same cycle returns undefined data.
-  // A host read waits a cycle rather than collide. A slot read can only meet a
-  // start write of its own slot, which advances the generation and so drops it.
-  assign read_collides = ram_wr_enable && (ram_wr_addr == ram_rd_addr);
-  assign host_read = host_rd_en && !host_read_q && !rd_valid &&
-      !(ram_wr_enable && (ram_wr_addr == host_rd_slot));
+  // The host reads in every cycle the slots leave free until a read comes
+  // back clean, so the read port never waits for the write side.
+  assign host_read = host_rd_en && !rd_valid && !host_rd_grant;
   assign ram_rd_enable = rd_valid || host_read;
   assign ram_rd_addr = rd_valid ? rd_slot : host_rd_slot;
 
-  lnt_ram_1r1w #(
-      .DEPTH(NUM_SLOTS),
-      .WIDTH($bits(context_t))
-  ) u_contexts (
-      .wr_clk(clk),
-      .wr_enable(ram_wr_enable),
-      .wr_addr(ram_wr_addr),
-      .wr_data(ram_wr_data),
-      .rd_clk(clk),
-      .rd_enable(ram_rd_enable),
-      .rd_addr(ram_rd_addr),
-      .rd_data(ram_rd_data)
-  );
+  for (genvar p = 0; p < CONTEXT_PARTS; p++) begin : g_part
+    localparam int unsigned LSB = p * PART_W;
+    localparam int unsigned WIDTH = (LSB + PART_W > CONTEXT_W) ? CONTEXT_W - LSB : PART_W;
+
+    lnt_ram_1r1w #(
+        .DEPTH(NUM_SLOTS),
+        .WIDTH(WIDTH)
+    ) u_contexts (
+        .wr_clk(clk),
+        .wr_enable(ram_wr_enable),
+        .wr_addr(ram_wr_addr),
+        .wr_data(ram_wr_data[LSB+:WIDTH]),
+        .rd_clk(clk),
+        .rd_enable(ram_rd_enable),
+        .rd_addr(ram_rd_addr),
+        .rd_data(ram_rd_data[LSB+:WIDTH])
+    );
+  end
 
   // The array has no reset, and a start write is the first write of a slot. A
-  // slot never written, a collided read and a cycle without a read all read as
-  // zero, as the slot did out of reset, so nothing unknown leaves the lane.
+  // slot never written, a collided read and a cycle without a read all count
+  // as the zero context, as the slot did out of reset, so nothing unknown
+  // leaves the lane. A read of the word being written in the same cycle
+  // returns undefined data, and the host learns of it a cycle later from the
+  // registered compare. A slot read can only meet a start write of its own
+  // slot, which advances the generation and so drops it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       written_q <= '0;
       read_known_q <= 1'b0;
+      collided_q <= 1'b0;
       host_read_q <= 1'b0;
+      wb_select_q <= 1'b0;
     end else begin
       if (host_wr_grant) begin
         written_q[host_wr_slot] <= 1'b1;
       end
-      read_known_q <= ram_rd_enable && written_q[ram_rd_addr] && !read_collides;
-      host_read_q  <= host_read;
+      read_known_q <= ram_rd_enable && written_q[ram_rd_addr] &&
+          !(ram_wr_enable && (ram_wr_addr == ram_rd_addr));
+      collided_q <= ram_wr_enable && (ram_wr_addr == ram_rd_addr);
+      host_read_q <= host_read;
+      wb_select_q <= s2_valid_q && s2_alive_q;
     end
   end
 
-  assign read_context  = read_known_q ? ram_rd_data : '0;
-
   // Host read data comes with the grant, a cycle after the read
-  assign host_rd_grant = host_read_q;
-  assign host_rd_data  = read_context;
+  assign host_rd_grant = host_read_q && !collided_q;
+  assign host_rd_data  = read_known_q ? context_t'(ram_rd_data) : '0;
 
   // Stage 0, read
   always_ff @(posedge clk) begin
@@ -241,14 +313,14 @@ module lnt_nco_lane
   end
 
   // Stage 1. A stop or restart since the read drops the slot.
-  assign s1_context = read_context;
+  assign s1_context = context_t'(ram_rd_data);
   assign s1_alive = s1_valid_q && (s1_running_q || s1_start_q) && (gen[s1_slot_q] == s1_gen_q);
   assign started_valid = s1_alive && s1_start_q;
   assign started_slot = s1_slot_q;
 
   // Code NCO carry and epoch detection
-  assign frac_sum = {1'b0, s1_context.frac} + {1'b0, s1_context.code_rate};
-  assign code_carry = frac_sum[FRAC_W];
+  assign frac_sum = s1_context.frac + s1_context.code_rate;
+  assign code_carry = carry_out(s1_context.frac, s1_context.code_rate);
   assign half_end = code_carry &&
       ((s1_context.epoch_tick == HALF_TICK_LAST) || (s1_context.epoch_tick == EPOCH_TICK_LAST));
   assign epoch_end = code_carry && (s1_context.epoch_tick == EPOCH_TICK_LAST);
@@ -263,6 +335,8 @@ module lnt_nco_lane
   // Carrier phase, low words
   assign b1c_phase_sum = {1'b0, s1_context.b1c.phase} + {1'b0, s1_context.b1c.freq};
   assign b1i_phase_sum = {1'b0, s1_context.b1i.phase} + {1'b0, s1_context.b1i.freq};
+  assign b1c_cycles_next = cycles_around(s1_context.b1c.cycles);
+  assign b1i_cycles_next = cycles_around(s1_context.b1i.cycles);
 
   // Tick neighbours, for the update and the E and L positions
   assign ticks_last = code_ticks_last(s1_context.mode);
@@ -297,39 +371,39 @@ module lnt_nco_lane
   // BOC(6,1) sign from floor(6 f / 2^32)
   assign boc6_sum = {1'b0, s1_context.frac, 2'b0} + {2'b0, s1_context.frac, 1'b0};
 
-  // Delay residual of the context after the dump sample, 14 f - 2 (Phi_C - Phi_I) + 2^31.
-  // A half-cycle step applied at the dump drops out, since twice 2^31 is 0 modulo 2^32.
-  assign delay_resid = (s1_context.frac << 4) - (s1_context.frac << 1) -
-      ((s1_context.b1c.phase - s1_context.b1i.phase) << 1) + {1'b1, {(PHASE_W - 1) {1'b0}}};
-
   always_comb begin
     record = '0;
     record.channel = FIRST_CHANNEL + CHAN_W'(s1_slot_q);
     record.slot = s1_slot_q;
     record.gen = s1_gen_q;
-    record.mode = s1_context.mode;
     record.active = s1_alive;
-    record.load = s1_alive && (s1_start_q || s1_context.push.due);
-    record.push = s1_alive && !s1_start_q && s1_context.push.due;
-    record.push_last = s1_context.push.last;
-    record.push_half = s1_context.push.half;
-    record.push_epoch = s1_context.push.epoch;
-    record.push_wipe = s1_context.push.wipe;
+    record.load = s1_alive && s1_start_q;
     record.i = sample_i;
     record.q = sample_q;
-    record.b1c_carrier = b1c_carrier;
-    record.b1i_carrier = b1i_carrier;
-    record.b1i_chip_e = b1i_early_sum[B1I_OFFSET_W] ? epoch_tick_up : s1_context.epoch_tick;
-    record.b1i_chip_p = s1_context.epoch_tick;
-    record.b1i_chip_l = b1i_late_borrow ? epoch_tick_down : s1_context.epoch_tick;
-    record.b1c_chip_e = b1c_tick_e[TICK_W-1:1];
-    record.b1c_chip_p = s1_context.tick[TICK_W-1:1];
-    record.b1c_chip_l = b1c_tick_l[TICK_W-1:1];
-    record.boc_e = b1c_tick_e[0];
-    record.boc_p = s1_context.tick[0];
-    record.boc_l = b1c_tick_l[0];
-    record.boc6_p = boc6_sum[FRAC_W];
-    record.prbs = s1_context.prbs[0];
+
+    // Fields of the context, left at zero for a word not known
+    if (read_known_q) begin
+      record.mode = s1_context.mode;
+      record.load = s1_alive && (s1_start_q || s1_context.push.due);
+      record.push = s1_alive && !s1_start_q && s1_context.push.due;
+      record.push_last = s1_context.push.last;
+      record.push_half = s1_context.push.half;
+      record.push_epoch = s1_context.push.epoch;
+      record.push_wipe = s1_context.push.wipe;
+      record.b1c_carrier = b1c_carrier;
+      record.b1i_carrier = b1i_carrier;
+      record.b1i_chip_e = b1i_early_sum[B1I_OFFSET_W] ? epoch_tick_up : s1_context.epoch_tick;
+      record.b1i_chip_p = s1_context.epoch_tick;
+      record.b1i_chip_l = b1i_late_borrow ? epoch_tick_down : s1_context.epoch_tick;
+      record.b1c_chip_e = b1c_tick_e[TICK_W-1:1];
+      record.b1c_chip_p = s1_context.tick[TICK_W-1:1];
+      record.b1c_chip_l = b1c_tick_l[TICK_W-1:1];
+      record.boc_e = b1c_tick_e[0];
+      record.boc_p = s1_context.tick[0];
+      record.boc_l = b1c_tick_l[0];
+      record.boc6_p = boc6_sum[FRAC_W];
+      record.prbs = s1_context.prbs[0];
+    end
 
     // Words of the closing push. The context already holds the words and
     // length that the closing dump put in force.
@@ -344,7 +418,7 @@ module lnt_nco_lane
       record.in_force.next_b1c_freq = s1_context.b1c.freq;
       record.in_force.next_b1i_freq = s1_context.b1i.freq;
       record.in_force.next_epochs = s1_context.epochs_cur;
-      record.in_force.delay_resid = signed'(delay_resid);
+      record.in_force.delay_resid = signed'(s1_context.push.delay_resid);
     end
   end
 
@@ -368,23 +442,27 @@ module lnt_nco_lane
     end
   end
 
+  // A word not known goes on as the zero context. The neighbours of the
+  // tick and cycle counts are only used with a carry, so they need no zeroing.
   always_ff @(posedge clk) begin
     if (s1_valid_q) begin
-      s2_q <= s1_context;
+      s2_q <= read_known_q ? s1_context : '0;
       s2_slot_q <= s1_slot_q;
       s2_gen_q <= s1_gen_q;
       s2_alive_q <= s1_alive;
       s2_latch_q <= s1_latch_q;
-      s2_carry_q <= code_carry;
-      s2_half_end_q <= half_end;
-      s2_epoch_end_q <= epoch_end;
+      s2_carry_q <= read_known_q && code_carry;
+      s2_half_end_q <= read_known_q && half_end;
+      s2_epoch_end_q <= read_known_q && epoch_end;
       s2_dump_q <= dump;
-      s2_frac_q <= frac_sum[FRAC_W-1:0];
-      s2_b1c_sum_q <= b1c_phase_sum;
-      s2_b1i_sum_q <= b1i_phase_sum;
+      s2_frac_q <= read_known_q ? frac_sum : '0;
+      s2_b1c_sum_q <= read_known_q ? b1c_phase_sum : '0;
+      s2_b1i_sum_q <= read_known_q ? b1i_phase_sum : '0;
+      s2_b1c_cycles_q <= b1c_cycles_next;
+      s2_b1i_cycles_q <= b1i_cycles_next;
       s2_tick_up_q <= tick_up;
       s2_epoch_tick_up_q <= epoch_tick_up;
-      s2_wipe_now_q <= wipe_now;
+      s2_wipe_now_q <= (read_known_q || s1_start_q) ? wipe_now : '0;
       s2_phase_q <= phase[s1_slot_q];
       s2_shadow_q <= pending[s1_slot_q];
       s2_fields_q <= dump ? pending_fields[s1_slot_q] : '0;
@@ -395,20 +473,37 @@ module lnt_nco_lane
   end
 
   // Stage 2, the update and the dump
-  assign b1c_cycles_sum = s2_q.b1c.cycles + {CYCLES_W{s2_q.b1c.freq[FREQ_W-1]}} +
-      CYCLES_W'(s2_b1c_sum_q[PHASE_W]);
-  assign b1i_cycles_sum = s2_q.b1i.cycles + {CYCLES_W{s2_q.b1i.freq[FREQ_W-1]}} +
-      CYCLES_W'(s2_b1i_sum_q[PHASE_W]);
-  assign step_b1c = s2_fields_q[FIELD_STEP] && s2_shadow_q.step[STEP_B1C];
-  assign step_b1i = s2_fields_q[FIELD_STEP] && s2_shadow_q.step[STEP_B1I];
+  assign step_b1c   = s2_fields_q[FIELD_STEP] && s2_shadow_q.step[STEP_B1C];
+  assign step_b1i   = s2_fields_q[FIELD_STEP] && s2_shadow_q.step[STEP_B1I];
+
+  // Delay residual of the context after the dump sample, 14 f - 2 (Phi_C - Phi_I) + 2^31,
+  // as 14 f and Phi_C - Phi_I here and their difference in stage 3. The closing
+  // push of the next sample only reads it, since its stage has no time for the
+  // carry chains after the read. A half-cycle step applied at the dump drops
+  // out, since twice 2^31 is 0 modulo 2^32.
+  assign code_delay = (s2_frac_q << 4) - (s2_frac_q << 1);
+  assign phase_gap  = s2_b1c_sum_q[PHASE_W-1:0] - s2_b1i_sum_q[PHASE_W-1:0];
 
   always_comb begin
     update = s2_q;
 
-    // Carriers. A half-cycle step carries into the cycle count in stage 3.
-    update.b1c.cycles = b1c_cycles_sum;
+    // Carriers. A half-cycle step from a phase of half a cycle or more
+    // carries into the cycle count.
+    update.b1c.cycles = cycles_after(
+      s2_q.b1c.cycles,
+      s2_b1c_cycles_q,
+      s2_q.b1c.freq[FREQ_W-1],
+      s2_b1c_sum_q[PHASE_W],
+      step_b1c && s2_b1c_sum_q[PHASE_W-1]
+    );
     update.b1c.phase = s2_b1c_sum_q[PHASE_W-1:0] ^ {step_b1c, {(PHASE_W - 1) {1'b0}}};
-    update.b1i.cycles = b1i_cycles_sum;
+    update.b1i.cycles = cycles_after(
+      s2_q.b1i.cycles,
+      s2_b1i_cycles_q,
+      s2_q.b1i.freq[FREQ_W-1],
+      s2_b1i_sum_q[PHASE_W],
+      step_b1i && s2_b1i_sum_q[PHASE_W-1]
+    );
     update.b1i.phase = s2_b1i_sum_q[PHASE_W-1:0] ^ {step_b1i, {(PHASE_W - 1) {1'b0}}};
 
     // Code NCO
@@ -485,19 +580,22 @@ module lnt_nco_lane
       s3_alive_q <= s2_alive_q;
       s3_latch_q <= s2_latch_q;
       s3_epoch_end_q <= s2_epoch_end_q;
-      s3_b1c_step_carry_q <= step_b1c && s2_b1c_sum_q[PHASE_W-1];
-      s3_b1i_step_carry_q <= step_b1i && s2_b1i_sum_q[PHASE_W-1];
+      s3_dump_q <= s2_dump_q;
+      s3_code_delay_q <= code_delay;
+      s3_phase_gap_q <= phase_gap;
     end
   end
 
-  // Stage 3, step carry, effective code rate and the next integration end
+  // Stage 3, effective code rate, delay residual and the next integration end
   assign epoch_mod_next = (s3_q.epoch_mod == EPOCH_MOD_LAST) ? '0 : s3_q.epoch_mod + 1'b1;
 
   always_comb begin
     write_back = s3_q;
-    write_back.b1c.cycles = s3_q.b1c.cycles + CYCLES_W'(s3_b1c_step_carry_q);
-    write_back.b1i.cycles = s3_q.b1i.cycles + CYCLES_W'(s3_b1i_step_carry_q);
     write_back.code_rate = s3_q.code_freq + ((s3_q.slew_count != '0) ? s3_q.slew_rate : '0);
+    if (s3_dump_q) begin
+      write_back.push.delay_resid = (s3_code_delay_q - (s3_phase_gap_q << 1)) ^
+          {1'b1, {(PHASE_W - 1) {1'b0}}};
+    end
     if (s3_epoch_end_q) begin
       write_back.end_next = (s3_q.epochs_done + 1'b1 >= s3_q.epochs_cur) || on_grid(
           s3_q.mode, s3_q.wipe.nh_valid, s3_q.wipe.nh_offset, s3_q.epochs_cur, epoch_mod_next);

@@ -97,8 +97,9 @@ package lnt_nco_pkg;
   } applied_t;
 
   // Tags of a half-epoch that ended, handed on with the next sample. The words
-  // and the applied set are those of the integration that ended with it, so
-  // they are only set at a dump.
+  // and the applied set are those of the integration that ended with it, and
+  // the delay residual is that of the context after its dump sample, so they
+  // are only set at a dump.
   typedef struct packed {
     logic due;
     logic [EPOCH_W-1:0] epoch;
@@ -109,6 +110,7 @@ package lnt_nco_pkg;
     logic [FREQ_W-1:0] b1i_freq;
     logic [FREQ_W-1:0] code_freq;
     applied_t applied;
+    logic [PHASE_W-1:0] delay_resid;
   } push_t;
 
   // Context of one channel, one entry of a lane's array

@@ -68,6 +68,7 @@ bind lnt_nco_lane lnt_nco_lane_chk u_lane_chk (
     .ram_wr_enable(ram_wr_enable),
     .ram_wr_addr(ram_wr_addr),
     .ram_wr_data(ram_wr_data),
+    .wb_select(wb_select_q),
     .ram_rd_enable(ram_rd_enable),
     .ram_rd_addr(ram_rd_addr),
     .read_known(read_known_q),

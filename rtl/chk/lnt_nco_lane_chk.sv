@@ -16,6 +16,7 @@ module lnt_nco_lane_chk
     input logic                  ram_wr_enable,
     input logic     [SLOT_W-1:0] ram_wr_addr,
     input context_t              ram_wr_data,
+    input logic                  wb_select,
     input logic                  ram_rd_enable,
     input logic     [SLOT_W-1:0] ram_rd_addr,
     input logic                  read_known,
@@ -324,6 +325,14 @@ module lnt_nco_lane_chk
   a_wipe :
   assert property (disable iff (!rst_n) s3_alive && !t3.dump && !t3.start |->
       write_back.wipe == t3.old.wipe && write_back.push.wipe == t3.old.wipe);
+
+  // The write data follows the write-back whenever the write-back writes, and
+  // the start context whenever the host writes
+  a_write_select :
+  assert property (disable iff (!rst_n) ram_wr_enable |-> wb_select == s3_alive);
+
+  a_write_select_host :
+  assert property (disable iff (!rst_n) host_wr_grant |-> !wb_select);
 
   // Host access only in cycles that the pipeline leaves free
   a_free_write :
