@@ -333,8 +333,9 @@ sample. In cycles 0 to 7 each engine serves slots 0 to 7, and channel = 8 x
 engine + slot. Because all three engines see the same sample in the same round,
 all 24 channels can be latched on the same sample at a measurement epoch.
 
-Each lane keeps its eight NCO contexts in a 1R1W RAM (lnt_ram_1r1w, eight
-words of 687 bits). The context of slot k is read in cycle k, reaches the
+Each lane keeps its eight NCO contexts in two 1R1W arrays (lnt_ram_1r1w,
+eight words of 360 and 359 bits of the 719-bit context), so both stay within
+the 4,096-bit flop limit. The context of slot k is read in cycle k, reaches the
 first update stage from the registered read port in cycle k+1 and is written
 back three cycles after its read. The cycles that a round leaves free on each
 port go to the host. Start writes take the free write cycles, and reads of the
@@ -832,8 +833,8 @@ Memories
      - fakeregfile_128x64
      - 1R1W
    * - NCO contexts
-     - 8 x 687 per lane, three lanes
-     - 11 x fakeregfile_128x64 per lane
+     - 8 x 719 per lane, three lanes
+     - flops, 8 x 360 and 8 x 359 per lane
      - 1R1W, slot pipeline and host
    * - Epoch latch banks, accumulators, prefetch buffers, sequencer state
      - under 4,096 bits per array
