@@ -15,8 +15,8 @@ sixteen 64-bit entries, where a and b are 32-bit operands, x is a 64-bit
 addend and round is a constant added to the low half. A request's filter state
 is a row of a RAM. We read the row when the request is taken, load it into the
 register file, run the 35 steps and write the row back. Requests are handled
-one at a time, 47 to 50 cycles each, so the 24 requests of a common dump take
-about 1,200 cycles against a budget of 10,000. The shadow writes of one update
+one at a time, 51 to 54 cycles each, so the 24 requests of a common dump take
+about 1,300 cycles against a budget of 10,000. The shadow writes of one update
 go out while the next request computes.
 
 
@@ -185,7 +185,9 @@ Datapath
 ========
 
 A 32 x 32 product is built from four 17 x 17 signed partial products, so that
-the same multipliers serve signed and unsigned operands. A 64-bit operand is
+the same multipliers serve signed and unsigned operands. Each of them is in
+turn the sum of two products of a 17-bit half of a and a 9-bit byte of b
+(unsigned, but for the top byte), which keeps a multiplier stage short. A 64-bit operand is
 multiplied by N or N^2 as two steps, the low half unsigned and the high half
 shifted up by 32, both accumulating into the same register.
 
@@ -200,22 +202,26 @@ shifted up by 32, both accumulating into the same register.
      - microcode read, operand selection, scoreboard check
      - ROM, 16-way register select
    * - 1
-     - four partial products LL, LH, HL, HH
-     - 17 x 17 multiplier (about 1.5 ns)
+     - eight byte products of the halves of a and the bytes of b
+     - 17 x 9 multiplier
    * - 2
+     - four partial products LL, LH, HL, HH, each two byte products
+     - 34-bit add
+   * - 3
      - middle sum LH + HL
      - 35-bit add
-   * - 3
+   * - 4
      - low half LL + mid << 16 with its carry, high half HH + mid >>> 16
      - 33-bit add
-   * - 4
-     - carry into the high half, then shift
-     - 32-bit increment and 64-bit shifter
    * - 5
-     - low half of x + product + round, written to the register file
-     - three-input 32-bit add
+     - carry into the high half, then shift, and the low half of x read
+     - 32-bit increment and 64-bit shifter
    * - 6
-     - high half with the carry of stage 5, written to the register file
+     - low half of x + product + round, written to the register file, and
+       the high half of x read
+     - three-input 32-bit add
+   * - 7
+     - high half with the carry of stage 6, written to the register file
      - three-input 32-bit add
 
 The shift is an arithmetic right shift by the coefficient's S, a left shift by
@@ -226,8 +232,11 @@ lines up with a rounded high half.
 
 Because the low half is written one cycle before the high half, an addend x
 read by the next step is always current, and accumulation chains run at one
-step per cycle. A multiplier operand is read at issue, so a step that needs
-the result of an earlier step as a or b can issue 7 cycles after it. The
+step per cycle. Each half of x is read one stage before its add, so the
+register select stays out of the adder's cycle. The step ahead may write that
+half in the same cycle, and its result is then taken in place of the register.
+A multiplier operand is read at issue, so a step that needs
+the result of an earlier step as a or b can issue 8 cycles after it. The
 scoreboard holds a step while any stage carries a write to its operand
 register.
 
@@ -471,14 +480,14 @@ and the next request can be taken one cycle later.
      - Write-back cycle
      - Cycles per request
    * - 3, 4
-     - 46
-     - 47
-   * - 2, 5
-     - 47
-     - 48
-   * - 1
-     - 49
      - 50
+     - 51
+   * - 2, 5
+     - 51
+     - 52
+   * - 1
+     - 53
+     - 54
 
 The shadow writer takes one cycle per field position, seven in all with a
 ready port, and overlaps the next request. A stale or uncommitted request
@@ -501,7 +510,7 @@ shifter. The longer paths outside the datapath are listed below.
    * - issue
      - The microcode case on the program counter, the 16-way operand select,
        the 9-way coefficient select and the scoreboard compare of the operand
-       register against six stage destinations
+       register against seven stage destinations
    * - LOAD
      - The RAM read data through the 8-bit generation compare to the load
        enable of the register file, and the profile numbers through the

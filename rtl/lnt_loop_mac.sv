@@ -1,9 +1,9 @@
 // Multiply-accumulate datapath of the loop and its register file. A 32 x 32
-// product is built from four 17 x 17 partial products over three stages, then
-// shifted, and the addend and rounding constant are added in two 32-bit halves.
-// The low half of the result is written one cycle before the high half, so an
-// addend read by the next step is always up to date; only the multiplier
-// operands need the scoreboard.
+// product is built from eight 17 x 9 products, joined into four 17 x 17
+// partial products, then summed over two stages and shifted. The addend and
+// rounding constant are added in two 32-bit halves, the low half one cycle
+// before the high half, so an addend read by the next step is always up to
+// date; only the multiplier operands need the scoreboard.
 module lnt_loop_mac
   import lnt_loop_pkg::*;
 (
@@ -31,6 +31,14 @@ module lnt_loop_mac
   localparam int unsigned PRODUCT_W = 2 * PART_W;
   localparam int unsigned MID_W = PRODUCT_W + 1;
   localparam int unsigned CARRY_W = 2;
+  localparam int unsigned BYTE_W = HALF_W / 2;
+  localparam int unsigned PIECE_W = BYTE_W + 1;
+  localparam int unsigned SUB_W = PART_W + PIECE_W;
+
+  // Stages of the work after the operands
+  localparam int unsigned STAGE_SHIFT = 4;
+  localparam int unsigned STAGE_LOW = 5;
+  localparam int unsigned STAGE_HIGH = 6;
 
   localparam logic [WORD_W-1:0] HALF_CONST = 32'h8000_0000;
   localparam logic [WORD_W-1:0] HALF_DOWN_CONST = 32'h7FFF_FFFF;
@@ -51,11 +59,23 @@ module lnt_loop_mac
 
   logic [NUM_REGS-1:0][STATE_W-1:0] regs_q;
 
-  // Operand halves
+  // Operand halves of a, bytes of b
   logic signed [PART_W-1:0] a_lo_q;
   logic signed [PART_W-1:0] a_hi_q;
-  logic signed [PART_W-1:0] b_lo_q;
-  logic signed [PART_W-1:0] b_hi_q;
+  logic signed [PIECE_W-1:0] b_0_q;
+  logic signed [PIECE_W-1:0] b_1_q;
+  logic signed [PIECE_W-1:0] b_2_q;
+  logic signed [PIECE_W-1:0] b_3_q;
+
+  // Byte products, named by the half of a and the byte of b
+  logic signed [SUB_W-1:0] s_lo0_q;
+  logic signed [SUB_W-1:0] s_lo1_q;
+  logic signed [SUB_W-1:0] s_lo2_q;
+  logic signed [SUB_W-1:0] s_lo3_q;
+  logic signed [SUB_W-1:0] s_hi0_q;
+  logic signed [SUB_W-1:0] s_hi1_q;
+  logic signed [SUB_W-1:0] s_hi2_q;
+  logic signed [SUB_W-1:0] s_hi3_q;
 
   // Partial products
   logic [WORD_W-1:0] p_ll_q;
@@ -82,11 +102,16 @@ module lnt_loop_mac
   // Low and high adds
   logic [WORD_W-1:0] round_const;
   logic [WORD_W-1:0] x_lo;
+  logic [WORD_W-1:0] x_lo_q;
+  logic [WORD_W-1:0] low_word;
   logic [WORD_W+CARRY_W-1:0] add_lo;
   logic [CARRY_W-1:0] add_carry_q;
   logic [WORD_W-1:0] shifted_hi_q;
   logic [WORD_W-1:0] x_hi;
+  logic [WORD_W-1:0] x_hi_q;
   logic [WORD_W-1:0] add_hi;
+  logic [NUM_REGS-1:0] low_dst_q;
+  logic [NUM_REGS-1:0] high_dst_q;
 
   // Valid and control
   always_ff @(posedge clk) begin
@@ -114,16 +139,30 @@ module lnt_loop_mac
   always_ff @(posedge clk) begin
     a_lo_q <= signed'({1'b0, issue.a[HALF_W-1:0]});
     a_hi_q <= signed'({issue.a_signed && issue.a[WORD_W-1], issue.a[WORD_W-1:HALF_W]});
-    b_lo_q <= signed'({1'b0, issue.b[HALF_W-1:0]});
-    b_hi_q <= signed'({issue.b[WORD_W-1], issue.b[WORD_W-1:HALF_W]});
+    b_0_q  <= signed'({1'b0, issue.b[0+:BYTE_W]});
+    b_1_q  <= signed'({1'b0, issue.b[BYTE_W+:BYTE_W]});
+    b_2_q  <= signed'({1'b0, issue.b[2*BYTE_W+:BYTE_W]});
+    b_3_q  <= signed'({issue.b[WORD_W-1], issue.b[3*BYTE_W+:BYTE_W]});
+  end
+
+  // Byte products
+  always_ff @(posedge clk) begin
+    s_lo0_q <= SUB_W'(a_lo_q) * SUB_W'(b_0_q);
+    s_lo1_q <= SUB_W'(a_lo_q) * SUB_W'(b_1_q);
+    s_lo2_q <= SUB_W'(a_lo_q) * SUB_W'(b_2_q);
+    s_lo3_q <= SUB_W'(a_lo_q) * SUB_W'(b_3_q);
+    s_hi0_q <= SUB_W'(a_hi_q) * SUB_W'(b_0_q);
+    s_hi1_q <= SUB_W'(a_hi_q) * SUB_W'(b_1_q);
+    s_hi2_q <= SUB_W'(a_hi_q) * SUB_W'(b_2_q);
+    s_hi3_q <= SUB_W'(a_hi_q) * SUB_W'(b_3_q);
   end
 
   // Partial products; only the low 32 bits of the outer two reach the product
   always_ff @(posedge clk) begin
-    p_ll_q <= unsigned'(WORD_W'(a_lo_q * b_lo_q));
-    p_lh_q <= a_lo_q * b_hi_q;
-    p_hl_q <= a_hi_q * b_lo_q;
-    p_hh_q <= unsigned'(WORD_W'(a_hi_q * b_hi_q));
+    p_ll_q <= unsigned'(WORD_W'(s_lo0_q)) + (unsigned'(WORD_W'(s_lo1_q)) << BYTE_W);
+    p_lh_q <= PRODUCT_W'(s_lo2_q) + (PRODUCT_W'(s_lo3_q) <<< BYTE_W);
+    p_hl_q <= PRODUCT_W'(s_hi0_q) + (PRODUCT_W'(s_hi1_q) <<< BYTE_W);
+    p_hh_q <= unsigned'(WORD_W'(s_hi2_q)) + (unsigned'(WORD_W'(s_hi3_q)) << BYTE_W);
   end
 
   // Middle sum
@@ -146,10 +185,10 @@ module lnt_loop_mac
   assign product = {high_pre_q + WORD_W'(product_carry_q), product_lo_q};
 
   always_comb begin
-    if (ctl_q[3].shift_left) begin
-      shifted = product << ctl_q[3].shift_amount;
+    if (ctl_q[STAGE_SHIFT].shift_left) begin
+      shifted = product << ctl_q[STAGE_SHIFT].shift_amount;
     end else begin
-      shifted = unsigned'($signed(product) >>> ctl_q[3].shift_amount);
+      shifted = unsigned'($signed(product) >>> ctl_q[STAGE_SHIFT].shift_amount);
     end
   end
 
@@ -157,16 +196,50 @@ module lnt_loop_mac
     shifted_q <= shifted;
   end
 
+  // Addends, read a stage ahead. The step in the add stage may be writing the
+  // register this very cycle, so its result is forwarded.
+  assign low_word = (ctl_q[STAGE_LOW].result == RESULT_WORD) ? '0 : add_lo[WORD_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!ctl_q[STAGE_SHIFT].x_en) begin
+      x_lo_q <= '0;
+    end else if (valid_q[STAGE_LOW] && (ctl_q[STAGE_LOW].dst == ctl_q[STAGE_SHIFT].x_reg)) begin
+      x_lo_q <= low_word;
+    end else begin
+      x_lo_q <= regs_q[ctl_q[STAGE_SHIFT].x_reg][WORD_W-1:0];
+    end
+    if (!ctl_q[STAGE_LOW].x_en) begin
+      x_hi_q <= '0;
+    end else if (valid_q[STAGE_HIGH] && (ctl_q[STAGE_HIGH].dst == ctl_q[STAGE_LOW].x_reg)) begin
+      x_hi_q <= add_hi;
+    end else begin
+      x_hi_q <= regs_q[ctl_q[STAGE_LOW].x_reg][STATE_W-1:WORD_W];
+    end
+  end
+
+  // Write strobes of the register file, decoded a stage ahead
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      low_dst_q  <= '0;
+      high_dst_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < NUM_REGS; r++) begin
+        low_dst_q[r]  <= valid_q[STAGE_SHIFT] && (ctl_q[STAGE_SHIFT].dst == reg_e'(r));
+        high_dst_q[r] <= valid_q[STAGE_LOW] && (ctl_q[STAGE_LOW].dst == reg_e'(r));
+      end
+    end
+  end
+
   // Low half with the addend and the rounding constant
   always_comb begin
-    case (ctl_q[4].round)
+    case (ctl_q[STAGE_LOW].round)
       ROUND_HALF: round_const = HALF_CONST;
       ROUND_HALF_DOWN: round_const = HALF_DOWN_CONST;
       default: round_const = '0;
     endcase
   end
 
-  assign x_lo = ctl_q[4].x_en ? regs_q[ctl_q[4].x_reg][WORD_W-1:0] : '0;
+  assign x_lo = x_lo_q;
   assign add_lo = (WORD_W + CARRY_W)'(x_lo) + (WORD_W + CARRY_W)'(shifted_q[WORD_W-1:0]) +
       (WORD_W + CARRY_W)'(round_const);
 
@@ -176,7 +249,7 @@ module lnt_loop_mac
   end
 
   // High half
-  assign x_hi   = ctl_q[5].x_en ? regs_q[ctl_q[5].x_reg][STATE_W-1:WORD_W] : '0;
+  assign x_hi   = x_hi_q;
   assign add_hi = x_hi + shifted_hi_q + WORD_W'(add_carry_q);
 
   // Register file
@@ -188,12 +261,13 @@ module lnt_loop_mac
       regs_q[R_Z]  <= load_z;
       regs_q[R_PS] <= load_ps;
     end else begin
-      if (valid_q[4]) begin
-        regs_q[ctl_q[4].dst][WORD_W-1:0] <=
-            (ctl_q[4].result == RESULT_WORD) ? '0 : add_lo[WORD_W-1:0];
-      end
-      if (valid_q[5]) begin
-        regs_q[ctl_q[5].dst][STATE_W-1:WORD_W] <= add_hi;
+      for (int unsigned r = 0; r < NUM_REGS; r++) begin
+        if (low_dst_q[r]) begin
+          regs_q[r][WORD_W-1:0] <= low_word;
+        end
+        if (high_dst_q[r]) begin
+          regs_q[r][STATE_W-1:WORD_W] <= add_hi;
+        end
       end
     end
   end

@@ -18,8 +18,9 @@ package lnt_loop_pkg;
   localparam int unsigned REG_W = $clog2(NUM_REGS);
   localparam int unsigned UPC_W = 6;
 
-  // Stages after issue: partial products, middle sum, halves, shift, low add, high add
-  localparam int unsigned PIPE_DEPTH = 6;
+  // Stages after issue: byte products, partial products, middle sum, halves,
+  // shift, low add, high add
+  localparam int unsigned PIPE_DEPTH = 7;
 
   // Coefficients in register order within a profile block
   localparam int unsigned NUM_COEFS = 9;
