@@ -14,7 +14,9 @@ detected signal off to lnt_nco, and holds the sequencer registers.
 A record runs through a six-stage pipeline. The first five stages work on the
 record alone and on per-channel histories that only this pipeline writes. The
 sixth is the update stage, where the channel's state machine reads its state,
-decides and writes back in the same cycle. Run changes reported by the NCO and
+decides and writes back in the same cycle. Its channel number arrives decoded
+to one bit per channel, formed in stage 5, so the selects of the channel's
+state and histories start from a register. Run changes reported by the NCO and
 host commands act on the same state in that cycle, after the record. The fields
 the loop takes unchanged (errors, words, tags) do not travel through the
 pipeline. They wait in a four-entry queue and meet the decision at the output.

@@ -58,6 +58,7 @@ module lnt_chan_seq
 
   logic upd_valid;
   seq_rec_t upd_rec;
+  logic [NUM_CHANNELS-1:0] upd_select;
   logic upd_current;
   logic upd_acts;
   logic upd_locked;
@@ -184,6 +185,7 @@ module lnt_chan_seq
       .reg_sec_valid    (phase.sec_valid),
       .upd_valid        (upd_valid),
       .upd_rec          (upd_rec),
+      .upd_select       (upd_select),
       .upd_current      (upd_current),
       .upd_acts         (upd_acts),
       .upd_locked       (upd_locked),
@@ -215,6 +217,7 @@ module lnt_chan_seq
       .cmd              (cmd),
       .upd_valid        (upd_valid),
       .upd_rec          (upd_rec),
+      .upd_select       (upd_select),
       .upd_current      (upd_current),
       .upd_acts         (upd_acts),
       .upd_locked       (upd_locked),

@@ -29,19 +29,23 @@ module lnt_chan_seq_ctrl
     input seq_cmd_e              cmd,
 
     // Update stage of the record pipeline
-    input  logic     upd_valid,
-    input  seq_rec_t upd_rec,
-    output logic     upd_current,
-    output logic     upd_acts,
-    output logic     upd_locked,
-    output logic     upd_commit,
-    output logic     upd_confirmed,
-    output logic     upd_ambiguity,
-    input  logic     upd_ambig_pass,
-    input  logic     upd_step_b1c,
-    input  logic     upd_pilot_confirm,
-    input  logic     upd_pilot_clear,
-    input  logic     upd_bit_sync,
+    input  logic                    upd_valid,
+    // The channel comes decoded on upd_select
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  seq_rec_t                upd_rec,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [NUM_CHANNELS-1:0] upd_select,
+    output logic                    upd_current,
+    output logic                    upd_acts,
+    output logic                    upd_locked,
+    output logic                    upd_commit,
+    output logic                    upd_confirmed,
+    output logic                    upd_ambiguity,
+    input  logic                    upd_ambig_pass,
+    input  logic                    upd_step_b1c,
+    input  logic                    upd_pilot_confirm,
+    input  logic                    upd_pilot_clear,
+    input  logic                    upd_bit_sync,
 
     // Acquisition requests and results
     output logic     [NUM_CHANNELS-1:0]             search_pending,
@@ -112,7 +116,9 @@ module lnt_chan_seq_ctrl
   logic [NUM_CHANNELS-1:0] detect_vector;
 
   // Update stage
-  logic [CHAN_W-1:0] upd_channel;
+  localparam int unsigned CHAN_BITS = $bits(chan_t);
+
+  logic [CHAN_BITS-1:0] upd_bits;
   chan_t upd_chan;
   logic [GEN_W-1:0] upd_gen;
   chan_t rec_chan;
@@ -198,19 +204,17 @@ module lnt_chan_seq_ctrl
   //--------------------------------------------------------------------------
   // Record at the update stage
 
-  assign upd_channel = upd_rec.channel;
-
-  // Channel select, by compare so that no read passes the end of an array
+  // Channel select, one-hot from the pipeline
   always_comb begin
-    upd_chan = '0;
+    upd_bits = '0;
     upd_gen  = '0;
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-      if (upd_channel == CHAN_W'(c)) begin
-        upd_chan = chan_q[c];
-        upd_gen  = gen[c];
-      end
+      upd_bits = upd_bits | ({CHAN_BITS{upd_select[c]}} & CHAN_BITS'(chan_q[c]));
+      upd_gen  = upd_gen | ({GEN_W{upd_select[c]}} & gen[c]);
     end
   end
+
+  assign upd_chan = chan_t'(upd_bits);
 
   assign upd_current = upd_valid && (upd_rec.gen == upd_gen);
   assign upd_acts = upd_current && !upd_chan.manual && state_tracking(upd_chan.state);
@@ -354,7 +358,7 @@ module lnt_chan_seq_ctrl
       logic request_active;
       logic [RETRY_W-1:0] tries;
 
-      record = upd_valid && (upd_channel == CHAN_W'(c));
+      record = upd_valid && upd_select[c];
       result = res_valid && (res.channel == CHAN_W'(c));
       handed = hand_done && (hand_channel == CHAN_W'(c));
       started = (run[c] == CHAN_STARTING) && (run_q[c] != CHAN_STARTING);

@@ -24,19 +24,20 @@ module lnt_chan_seq_pipe
     input logic     [NUM_CHANNELS-1:0] reg_sec_valid,
 
     // Update stage, answered by the control in the same cycle
-    output logic     upd_valid,
-    output seq_rec_t upd_rec,
-    input  logic     upd_current,
-    input  logic     upd_acts,
-    input  logic     upd_locked,
-    input  logic     upd_commit,
-    input  logic     upd_confirmed,
-    input  logic     upd_ambiguity,
-    output logic     upd_ambig_pass,
-    output logic     upd_step_b1c,
-    output logic     upd_pilot_confirm,
-    output logic     upd_pilot_clear,
-    output logic     upd_bit_sync,
+    output logic                    upd_valid,
+    output seq_rec_t                upd_rec,
+    output logic [NUM_CHANNELS-1:0] upd_select,
+    input  logic                    upd_current,
+    input  logic                    upd_acts,
+    input  logic                    upd_locked,
+    input  logic                    upd_commit,
+    input  logic                    upd_confirmed,
+    input  logic                    upd_ambiguity,
+    output logic                    upd_ambig_pass,
+    output logic                    upd_step_b1c,
+    output logic                    upd_pilot_confirm,
+    output logic                    upd_pilot_clear,
+    output logic                    upd_bit_sync,
 
     // NH phase found by bit sync
     output logic                   phase_wr_valid,
@@ -172,6 +173,7 @@ module lnt_chan_seq_pipe
 
   logic s6_valid_q;
   seq_rec_t s6_rec_q;
+  logic [NUM_CHANNELS-1:0] s6_select_q;
   hist_t s6_hist_q;
   pilot_t s6_pilot_q;
   score_t [NH_LENGTH-1:0] s6_scores_q;
@@ -607,6 +609,9 @@ module lnt_chan_seq_pipe
   always_ff @(posedge clk) begin
     if (s5_valid_q) begin
       s6_rec_q <= s5_rec_q;
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        s6_select_q[c] <= s5_rec_q.channel == CHAN_W'(c);
+      end
       s6_hist_q <= s5_hist_q;
       s6_pilot_q <= s5_pilot_q;
       s6_scores_q <= s5_scores_q;
@@ -624,6 +629,10 @@ module lnt_chan_seq_pipe
 
   assign upd_valid = s6_valid_q;
   assign upd_rec = s6_rec_q;
+
+  // The channel is decoded a stage early, because every per-channel select of
+  // the update stage hangs on it
+  assign upd_select = s6_select_q;
   assign s6_channel = s6_rec_q.channel;
   assign s6_write = s6_valid_q && upd_current;
 
@@ -631,7 +640,7 @@ module lnt_chan_seq_pipe
     s6_reg_nh_valid  = 1'b0;
     s6_reg_sec_valid = 1'b0;
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-      if (s6_channel == CHAN_W'(c)) begin
+      if (s6_select_q[c]) begin
         s6_reg_nh_valid  = reg_nh_valid[c];
         s6_reg_sec_valid = reg_sec_valid[c];
       end

@@ -22,6 +22,11 @@ module lnt_chan_seq_chk
     input logic head_valid,
     input logic payload_valid,
 
+    // Update stage
+    input logic                    upd_valid,
+    input logic [      CHAN_W-1:0] upd_channel,
+    input logic [NUM_CHANNELS-1:0] upd_select,
+
     // Levels and pulses
     input logic        [NUM_CHANNELS-1:0] single_epoch,
     input logic        [NUM_CHANNELS-1:0] pilot_confirmed,
@@ -169,6 +174,10 @@ module lnt_chan_seq_chk
 
   a_payload_present :
   assert property (head_valid |-> payload_valid);
+
+  // The early channel decode of the update stage
+  a_update_select :
+  assert property (upd_valid |-> upd_select == (NUM_CHANNELS'(1'b1) << upd_channel));
 
   // Commit rules
   a_commit_tracking :
