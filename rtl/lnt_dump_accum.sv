@@ -1,7 +1,7 @@
 // Integration pipeline of lnt_dump. Partial sums from the three engines enter
-// one per cycle, round robin, and pass seven stages: generation check (A),
+// one per cycle, round robin, and pass eight stages: generation check (A),
 // epoch arithmetic (B, C), secondary-chip lookup and control update (D), then
-// the back end in lnt_dump_sum (E, F, W). The sums live in a 1R1W RAM read in E
+// the back end in lnt_dump_sum (X, E, F, W). The sums live in a 1R1W RAM read in E
 // and written in W, so a channel enters only when none of its partial sums is
 // in flight. The lookup stage is the only one that stalls, on a
 // secondary-chip miss.

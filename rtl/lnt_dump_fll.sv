@@ -1,7 +1,9 @@
 // FLL products of one epoch, cross = Im(h2) Re(h1) - Re(h2) Im(h1) and
-// dot = Re(h2) Re(h1) + Im(h2) Im(h1), in two stages. The 27-bit operands are
-// split into a signed high part and an unsigned 13-bit low part, so the first
-// stage holds sixteen products of at most 14 x 14 bits and the second adds them.
+// dot = Re(h2) Re(h1) + Im(h2) Im(h1), in three stages. The 27-bit operands are
+// split into a signed high part and an unsigned 13-bit low part, and the parts
+// of h1 once more into pieces of at most 7 bits. The first stage holds 32
+// products of at most 14 x 8 bits, the second joins them into the sixteen
+// products of the parts and the third adds those.
 module lnt_dump_fll
   import lnt_pkg::*;
 #(
@@ -16,7 +18,7 @@ module lnt_dump_fll
     input logic signed [PROMPT_W-1:0] h2_re,
     input logic signed [PROMPT_W-1:0] h2_im,
 
-    // Two cycles after start
+    // Three cycles after start
     output logic signed [FLL_W-1:0] cross_sum,
     output logic signed [FLL_W-1:0] dot_sum
 );
@@ -26,10 +28,27 @@ module lnt_dump_fll
   localparam int unsigned PART_OP_W = HIGH_W;
   localparam int unsigned PART_W = 2 * PART_OP_W;
   localparam int unsigned SUM_W = 2 * PROMPT_W + 2;
+  localparam int unsigned PIECE_SHIFT = 7;
+  localparam int unsigned PIECE_W = PIECE_SHIFT + 1;
+  localparam int unsigned SUB_W = PART_OP_W + PIECE_W;
 
-  if (HIGH_W < LOW_W + 1) begin : g_width_check
-    $error("lnt_dump_fll needs operands of at least 2 LOW_W + 1 bits");
+  if ((HIGH_W < LOW_W + 1) || (HIGH_W > 2 * PIECE_SHIFT)) begin : g_width_check
+    $error("lnt_dump_fll needs a high part of LOW_W + 1 to 2 PIECE_SHIFT bits");
   end
+
+  typedef logic signed [SUB_W-1:0] sub_t;
+
+  // Products of a part of the first operand and a piece of the second
+  typedef struct packed {
+    sub_t high_high_upper;
+    sub_t high_high_lower;
+    sub_t high_low_upper;
+    sub_t high_low_lower;
+    sub_t low_high_upper;
+    sub_t low_high_lower;
+    sub_t low_low_upper;
+    sub_t low_low_lower;
+  } pieces_t;
 
   typedef struct packed {
     logic signed [PART_W-1:0] high_high;
@@ -38,21 +57,42 @@ module lnt_dump_fll
     logic signed [PART_W-1:0] low_low;
   } parts_t;
 
-  function automatic parts_t split_product(logic signed [PROMPT_W-1:0] a,
-                                           logic signed [PROMPT_W-1:0] b);
-    logic signed [PART_OP_W-1:0] a_high;
-    logic signed [PART_OP_W-1:0] b_high;
-    logic signed [PART_OP_W-1:0] a_low;
-    logic signed [PART_OP_W-1:0] b_low;
+  function automatic pieces_t piece_products(logic signed [PROMPT_W-1:0] a,
+                                             logic signed [PROMPT_W-1:0] b);
+    sub_t a_high;
+    sub_t a_low;
+    sub_t b_high_upper;
+    sub_t b_high_lower;
+    sub_t b_low_upper;
+    sub_t b_low_lower;
+    pieces_t pieces;
+    a_high = SUB_W'(signed'(a[PROMPT_W-1:LOW_W]));
+    a_low = signed'(SUB_W'(a[LOW_W-1:0]));
+    b_high_upper = SUB_W'(signed'(b[PROMPT_W-1:LOW_W+PIECE_SHIFT]));
+    b_high_lower = signed'(SUB_W'(b[LOW_W+:PIECE_SHIFT]));
+    b_low_upper = signed'(SUB_W'(b[LOW_W-1:PIECE_SHIFT]));
+    b_low_lower = signed'(SUB_W'(b[PIECE_SHIFT-1:0]));
+    pieces.high_high_upper = a_high * b_high_upper;
+    pieces.high_high_lower = a_high * b_high_lower;
+    pieces.high_low_upper = a_high * b_low_upper;
+    pieces.high_low_lower = a_high * b_low_lower;
+    pieces.low_high_upper = a_low * b_high_upper;
+    pieces.low_high_lower = a_low * b_high_lower;
+    pieces.low_low_upper = a_low * b_low_upper;
+    pieces.low_low_lower = a_low * b_low_lower;
+    return pieces;
+  endfunction
+
+  function automatic logic signed [PART_W-1:0] join_piece(sub_t upper, sub_t lower);
+    return (PART_W'(upper) <<< PIECE_SHIFT) + PART_W'(lower);
+  endfunction
+
+  function automatic parts_t join_pieces(pieces_t pieces);
     parts_t parts;
-    a_high = signed'(a[PROMPT_W-1:LOW_W]);
-    b_high = signed'(b[PROMPT_W-1:LOW_W]);
-    a_low = signed'(PART_OP_W'(a[LOW_W-1:0]));
-    b_low = signed'(PART_OP_W'(b[LOW_W-1:0]));
-    parts.high_high = PART_W'(a_high * b_high);
-    parts.high_low = PART_W'(a_high * b_low);
-    parts.low_high = PART_W'(a_low * b_high);
-    parts.low_low = PART_W'(a_low * b_low);
+    parts.high_high = join_piece(pieces.high_high_upper, pieces.high_high_lower);
+    parts.high_low = join_piece(pieces.high_low_upper, pieces.high_low_lower);
+    parts.low_high = join_piece(pieces.low_high_upper, pieces.low_high_lower);
+    parts.low_low = join_piece(pieces.low_low_upper, pieces.low_low_lower);
     return parts;
   endfunction
 
@@ -66,27 +106,45 @@ module lnt_dump_fll
     return high + middle + low;
   endfunction
 
+  logic    pieces_valid_q;
+  pieces_t im2_re1_pieces_q;
+  pieces_t re2_im1_pieces_q;
+  pieces_t re2_re1_pieces_q;
+  pieces_t im2_im1_pieces_q;
+
   logic   parts_valid_q;
   parts_t im2_re1_q;
   parts_t re2_im1_q;
   parts_t re2_re1_q;
   parts_t im2_im1_q;
 
-  // Partial products
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      parts_valid_q <= 1'b0;
+      pieces_valid_q <= 1'b0;
+      parts_valid_q  <= 1'b0;
     end else begin
-      parts_valid_q <= start;
+      pieces_valid_q <= start;
+      parts_valid_q  <= pieces_valid_q;
     end
   end
 
+  // Piece products
   always_ff @(posedge clk) begin
     if (start) begin
-      im2_re1_q <= split_product(h2_im, h1_re);
-      re2_im1_q <= split_product(h2_re, h1_im);
-      re2_re1_q <= split_product(h2_re, h1_re);
-      im2_im1_q <= split_product(h2_im, h1_im);
+      im2_re1_pieces_q <= piece_products(h2_im, h1_re);
+      re2_im1_pieces_q <= piece_products(h2_re, h1_im);
+      re2_re1_pieces_q <= piece_products(h2_re, h1_re);
+      im2_im1_pieces_q <= piece_products(h2_im, h1_im);
+    end
+  end
+
+  // Partial products
+  always_ff @(posedge clk) begin
+    if (pieces_valid_q) begin
+      im2_re1_q <= join_pieces(im2_re1_pieces_q);
+      re2_im1_q <= join_pieces(re2_im1_pieces_q);
+      re2_re1_q <= join_pieces(re2_re1_pieces_q);
+      im2_im1_q <= join_pieces(im2_im1_pieces_q);
     end
   end
 

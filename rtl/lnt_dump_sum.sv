@@ -1,7 +1,8 @@
-// Back end of the integration pipeline: FLL sums and state read (E),
-// accumulation into the channel's sums (F), and write-back with the record
-// pushes (W). These stages never stall, so an operation handed over by the
-// lookup stage writes back exactly three cycles later.
+// Back end of the integration pipeline: FLL piece products (X), FLL partial
+// products and state read (E), accumulation into the channel's sums (F), and
+// write-back with the record pushes (W). These stages never stall, so an
+// operation handed over by the lookup stage writes back exactly four cycles
+// later.
 module lnt_dump_sum
   import lnt_pkg::*;
 #(
@@ -98,6 +99,14 @@ module lnt_dump_sum
     return (epoch == EPOCH_W'(FRAME_LAST)) ? '0 : epoch + 1'b1;
   endfunction
 
+  logic x_valid;
+  tag_t x_tag;
+  flags_t x_flags;
+  acc_array_t x_sum_i;
+  acc_array_t x_sum_q;
+  logic x_nh_negate;
+  logic x_sec_negate;
+
   logic e_valid;
   tag_t e_tag;
   flags_t e_flags;
@@ -128,15 +137,67 @@ module lnt_dump_sum
   state_t w_state;
   logic [EPOCHS_W-1:0] w_epochs;
 
-  always_comb begin
-    busy = '0;
-    if (e_valid) busy[e_tag.channel] = 1'b1;
-    if (f_valid) busy[f_tag.channel] = 1'b1;
-    if (w_valid) busy[w_channel] = 1'b1;
+  // Busy channels of the next cycle, registered, so the entry arbitration
+  // starts from a flop
+  logic [NUM_CHANNELS-1:0] busy_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        busy_q[c] <= (op_valid && (op_channel == CHAN_W'(c))) ||
+            (x_valid && (x_tag.channel == CHAN_W'(c))) ||
+            (e_valid && (e_tag.channel == CHAN_W'(c))) ||
+            (f_valid && (f_tag.channel == CHAN_W'(c)));
+      end
+    end
+  end
+
+  assign busy = busy_q;
+
+  //--------------------------------------------------------------------------
+  // Stage X: the operation waits for the FLL piece products
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      x_valid <= 1'b0;
+    end else begin
+      x_valid <= op_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_valid) begin
+      x_tag <= tag_t'{
+          init: op_init,
+          channel: op_channel,
+          gen: op_gen,
+          mode: op_mode,
+          epoch: op_epoch,
+          last: op_last,
+          underrun: op_underrun,
+          wipe: op_wipe,
+          in_force: op_force
+      };
+      x_flags <= flags_t'{
+          fresh: op_fresh,
+          first: op_first,
+          lost: op_lost,
+          fll_product: op_fll_product,
+          sym_kind: op_sym_kind,
+          sym_load: op_sym_load,
+          sym_done: op_sym_done
+      };
+      x_sum_i <= op_sum_i;
+      x_sum_q <= op_sum_q;
+      x_nh_negate <= op_nh_negate;
+      x_sec_negate <= op_sec_negate;
+    end
   end
 
   //--------------------------------------------------------------------------
-  // Stage E: FLL products, wipe signs, state read
+  // Stage E: FLL partial products, wipe signs, state read
 
   typedef logic signed [FLL_W-1:0] fll_sum_t;
 
@@ -177,36 +238,18 @@ module lnt_dump_sum
     if (!rst_n) begin
       e_valid <= 1'b0;
     end else begin
-      e_valid <= op_valid;
+      e_valid <= x_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (op_valid) begin
-      e_tag <= tag_t'{
-          init: op_init,
-          channel: op_channel,
-          gen: op_gen,
-          mode: op_mode,
-          epoch: op_epoch,
-          last: op_last,
-          underrun: op_underrun,
-          wipe: op_wipe,
-          in_force: op_force
-      };
-      e_flags <= flags_t'{
-          fresh: op_fresh,
-          first: op_first,
-          lost: op_lost,
-          fll_product: op_fll_product,
-          sym_kind: op_sym_kind,
-          sym_load: op_sym_load,
-          sym_done: op_sym_done
-      };
-      e_sum_i <= op_sum_i;
-      e_sum_q <= op_sum_q;
-      e_nh_negate <= op_nh_negate;
-      e_sec_negate <= op_sec_negate;
+    if (x_valid) begin
+      e_tag <= x_tag;
+      e_flags <= x_flags;
+      e_sum_i <= x_sum_i;
+      e_sum_q <= x_sum_q;
+      e_nh_negate <= x_nh_negate;
+      e_sec_negate <= x_sec_negate;
     end
   end
 
