@@ -270,9 +270,12 @@ module lnt_acq_ctrl
       CTRL_ORIGIN: begin
         start_q    <= start_q - FREQ_W'(span_q);
         doppler_q  <= start_q - FREQ_W'(span_q);
-        doppler5_q <= ((start_q - FREQ_W'(span_q)) << 2) + (start_q - FREQ_W'(span_q));
         bin_q      <= '0;
         pass_q     <= '0;
+      end
+      // The replay takes the first bin's step at the first pass start, well after this
+      CTRL_LOAD: begin
+        doppler5_q <= (doppler_q << 2) + doppler_q;
       end
       CTRL_RUN: begin
         if (pass_done) begin
