@@ -2,8 +2,9 @@
 #
 # Words, each NAME=VALUE: top, out (report folder), sdc, threads, defines,
 # lists (file lists, one source a line), libs (standard cells first, macros
-# last, because the first library sets the units), lefs, dont_use and
-# memory_limit (the largest array in bits that is built from flops).
+# last, because the first library sets the units), lefs, dont_use,
+# memory_limit (the largest array in bits that is built from flops) and
+# build_period (optional, the period the netlist is built for).
 
 foreach word $argv {
     set pair [split $word =]
@@ -15,7 +16,7 @@ foreach name {top out sdc threads lists libs lefs memory_limit} {
         exit 2
     }
 }
-foreach name {defines dont_use} {
+foreach name {defines dont_use build_period} {
     if {![info exists option($name)]} {
         set option($name) ""
     }
@@ -56,7 +57,15 @@ foreach define $option(defines) {
 read_rtl {*}$read_words {*}$sources
 read_sdc $option(sdc)
 
-synthesize
+# A build period below the SDC's core period makes gatesyn keep a margin on
+# the long arithmetic paths, which its own estimate otherwise meets exactly.
+# It drops the SDC exceptions for the build only; the reports below still
+# time against the SDC.
+if {$option(build_period) ne ""} {
+    synthesize -period $option(build_period)
+} else {
+    synthesize
+}
 
 # Results
 set out $option(out)

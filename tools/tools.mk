@@ -46,7 +46,7 @@ synth_lint_clean = python3 -c 'import json, sys; r = json.load(open(sys.argv[1])
 synth_run = gatesyn --run-record $(3)/record.json tools/synth.tcl top=$(1) out=$(3) \
   sdc=$(SYNTH_SDC) threads=$(SYNTH_THREADS) memory_limit=$(SYNTH_MEMORY_LIMIT) \
   "defines=$(SYNTH_DEFINES)" "lists=$(2)" "libs=$(SYNTH_LIBS)" "lefs=$(SYNTH_LEFS)" \
-  "dont_use=$(SYNTH_DONT_USE)"
+  "dont_use=$(SYNTH_DONT_USE)" "build_period=$(SYNTH_BUILD_PERIOD)"
 
 # Summary of the synthesis reports. It fails on a failed run and on a
 # missing or unparsed report.
