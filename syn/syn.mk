@@ -28,6 +28,10 @@ SYNTH_MACRO_MODELS = $(SYNTH_MACROS:%=syn/models/%.sv)
 SYNTH_DEFINES = LNT_RAM_MACROS
 SYNTH_THREADS ?= 4
 
+# The netlist is built for 2,300 ps, which leaves synthesis a margin against
+# the 2,500 ps core period of the SDC that every report is timed against
+SYNTH_BUILD_PERIOD = 2300
+
 # Arrays up to the flop limit of 4,096 bits are built from flops. The
 # synthesis limit is set higher so that the design builds while arrays over
 # the flop limit remain, and the summary lists each of them.
