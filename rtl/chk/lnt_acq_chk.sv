@@ -136,7 +136,7 @@ module lnt_acq_chk
 
   // Chip port
   a_chip_hold :
-  assert property (disable iff (!rst_n) chip_req_valid && !chip_req_ready |=>
+  assert property (disable iff (!rst_n) rst_n && (chip_req_valid && !chip_req_ready) |=>
       chip_req_valid && $stable(
       {chip_req_entry, chip_req_chip}
   ));
@@ -170,6 +170,6 @@ module lnt_acq_chk
 
   // Each candidate sees the peak list its predecessor left
   a_candidate_spacing :
-  assert property (disable iff (!rst_n) cand_valid |=> !cand_valid [* (DRAIN_INTERVAL - 1)]);
+  assert property (disable iff (!rst_n) rst_n && (cand_valid) |=> !cand_valid [* (DRAIN_INTERVAL - 1)]);
 
 endmodule

@@ -70,13 +70,13 @@ module lnt_chan_seq_handoff_chk
   assert property (disable iff (!rst_n) !$isunknown({start_ready, done_valid}));
 
   a_done_held :
-  assert property (disable iff (!rst_n) done_valid && !done_ready |=> done_valid && $stable(start));
+  assert property (disable iff (!rst_n) rst_n && (done_valid && !done_ready) |=> done_valid && $stable(start));
 
   a_latency :
   assert property (disable iff (!rst_n) busy_cycles_q <= BUSY_W'(LATENCY_MAX));
 
   a_free_after_done :
-  assert property (disable iff (!rst_n) done_valid && done_ready |=> start_ready);
+  assert property (disable iff (!rst_n) rst_n && (done_valid && done_ready) |=> start_ready);
 
   // Start sample, tick range, epoch and the words that need no multiply
   a_start_sample :

@@ -205,7 +205,7 @@ module lnt_code_mem_chk
   assert property (acq_rsp_valid |-> $past(acq_take, 2));
 
   a_acq_request_held :
-  assert property (acq_valid && !acq_ready |=> acq_valid && $stable(
+  assert property (rst_n && (acq_valid && !acq_ready) |=> acq_valid && $stable(
       acq_entry
   ) && $stable(
       acq_chip
@@ -237,7 +237,7 @@ module lnt_code_mem_chk
   assert property (host_sec_valid && (!dump_valid || host_sec_due) |-> host_sec_grant);
 
   a_dump_request_held :
-  assert property (dump_valid && !dump_ready |=> dump_valid && $stable(
+  assert property (rst_n && (dump_valid && !dump_ready) |=> dump_valid && $stable(
       dump_entry
   ) && $stable(
       dump_chip

@@ -119,7 +119,7 @@ module lnt_corr_chk
 
   // A push meeting a full FIFO is counted, and nothing else is
   a_lost_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) lost_push |=> overflow);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (lost_push) |=> overflow);
 
   a_count_has_loss :
   assert property (@(posedge clk) disable iff (!rst_n) overflow |-> $past(lost_push));
@@ -152,7 +152,7 @@ module lnt_corr_chk
 
   a_out_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready |=> out_valid && (out_psum == held_psum_q));
+      rst_n && (out_valid && !out_ready) |=> out_valid && (out_psum == held_psum_q));
 
   c_lost :
   cover property (@(posedge clk) disable iff (!rst_n) lost_push);

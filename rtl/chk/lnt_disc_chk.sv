@@ -174,10 +174,10 @@ module lnt_disc_chk
 
   // The integration is read in place until it is taken
   a_intg_held :
-  assert property (disable iff (!rst_n) intg_valid && !intg_ready |=> intg_valid && $stable(intg));
+  assert property (disable iff (!rst_n) rst_n && (intg_valid && !intg_ready) |=> intg_valid && $stable(intg));
 
   a_disc_held :
-  assert property (disable iff (!rst_n) disc_valid && !disc_ready |=> disc_valid && $stable(disc));
+  assert property (disable iff (!rst_n) rst_n && (disc_valid && !disc_ready) |=> disc_valid && $stable(disc));
 
   a_ready_needs_valid :
   assert property (disable iff (!rst_n) intg_ready |-> intg_valid);

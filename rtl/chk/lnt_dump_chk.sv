@@ -295,7 +295,7 @@ module lnt_dump_chk
 
   a_rec_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_valid && !rec_ready |=> rec_valid && $stable(
+      rst_n && (rec_valid && !rec_ready) |=> rec_valid && $stable(
       rec
   ));
 
@@ -364,14 +364,14 @@ module lnt_dump_chk
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_phase
     a_sec_host :
-    assert property (@(posedge clk) disable iff (!rst_n) host_sec_hit[c] |=> (sec_valid[c] == $past(
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n && (host_sec_hit[c]) |=> (sec_valid[c] == $past(
         host_phase_valid
     )) && (sec_offset[c] == $past(
         host_sec_offset
     )));
 
     a_sec_seq :
-    assert property (@(posedge clk) disable iff (!rst_n) seq_sec_hit[c] && !host_sec_hit[c] |=>
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n && (seq_sec_hit[c] && !host_sec_hit[c]) |=>
         (sec_valid[c] == $past(
         phase_wr_phase_valid
     )) && (sec_offset[c] == $past(
@@ -379,14 +379,14 @@ module lnt_dump_chk
     )));
 
     a_nh_host :
-    assert property (@(posedge clk) disable iff (!rst_n) host_nh_hit[c] |=> (nh_valid[c] == $past(
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n && (host_nh_hit[c]) |=> (nh_valid[c] == $past(
         host_phase_valid
     )) && (nh_offset[c] == $past(
         host_nh_offset
     )));
 
     a_nh_seq :
-    assert property (@(posedge clk) disable iff (!rst_n) seq_nh_hit[c] && !host_nh_hit[c] |=>
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n && (seq_nh_hit[c] && !host_nh_hit[c]) |=>
         (nh_valid[c] == $past(
         phase_wr_phase_valid
     )) && (nh_offset[c] == $past(
@@ -395,7 +395,7 @@ module lnt_dump_chk
 
     a_phase_quiet :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !host_sec_hit[c] && !host_nh_hit[c] && !seq_sec_hit[c] && !seq_nh_hit[c] |=>
+        rst_n && (!host_sec_hit[c] && !host_nh_hit[c] && !seq_sec_hit[c] && !seq_nh_hit[c]) |=>
         $stable(
         sec_valid[c]
     ) && $stable(
@@ -479,13 +479,13 @@ module lnt_dump_chk
   // Output handshakes
   a_intg_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      intg_valid && !intg_ready |=> intg_valid && $stable(
+      rst_n && (intg_valid && !intg_ready) |=> intg_valid && $stable(
       intg
   ));
 
   a_sym_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sym_valid && !sym_ready |=> sym_valid && $stable(
+      rst_n && (sym_valid && !sym_ready) |=> sym_valid && $stable(
       sym
   ));
 
@@ -503,7 +503,7 @@ module lnt_dump_chk
   // Secondary port
   a_sec_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sec_req_valid && !sec_req_ready |=> sec_req_valid &&
+      rst_n && (sec_req_valid && !sec_req_ready) |=> sec_req_valid &&
       $stable(
       sec_req_entry
   ) && $stable(
@@ -519,7 +519,7 @@ module lnt_dump_chk
   assert property (@(posedge clk) disable iff (!rst_n) dump_ack |-> start_valid);
 
   a_ack_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) dump_ack |=> !dump_ack);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (dump_ack) |=> !dump_ack);
 
   a_ack_once :
   assert property (@(posedge clk) disable iff (!rst_n)

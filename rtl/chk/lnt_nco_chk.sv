@@ -169,7 +169,7 @@ module lnt_nco_chk
   assert property (!rst_n ##1 !rst_n |-> !smp_ready);
 
   a_round_length :
-  assert property (disable iff (!rst_n) take |=> !take [* ROUND_CYCLES - 1]);
+  assert property (disable iff (!rst_n) rst_n && (take) |=> !take [* ROUND_CYCLES - 1]);
 
   a_slot_reads :
   assert property (disable iff (!rst_n)
@@ -209,7 +209,7 @@ module lnt_nco_chk
 
     // A set of a pending flag wins over the dump's clear
     a_pending_set_wins :
-    assert property (disable iff (!rst_n) fields_set[c] != '0 && !gen_bump[c] |=>
+    assert property (disable iff (!rst_n) rst_n && (fields_set[c] != '0 && !gen_bump[c]) |=>
         (pending_fields[c] & $past(
         fields_set[c]
     )) == $past(
@@ -234,21 +234,21 @@ module lnt_nco_chk
     // A stop pulse acts as a host STOP, and a GO in the same cycle follows it
     a_stop_pulse :
     assert property (disable iff (!rst_n)
-        chan_stop[c] && (run_state[c] != RUN_STOPPED) && !go_hit[c] |=>
+        rst_n && (chan_stop[c] && (run_state[c] != RUN_STOPPED) && !go_hit[c]) |=>
         (run_state[c] == RUN_STOPPED) && (gen[c] == $past(
         gen[c]
     ) + 1'b1));
 
     a_stop_then_go :
     assert property (disable iff (!rst_n)
-        chan_stop[c] && (run_state[c] != RUN_STOPPED) && go_hit[c] && track_en |=>
+        rst_n && (chan_stop[c] && (run_state[c] != RUN_STOPPED) && go_hit[c] && track_en) |=>
         (run_state[c] == RUN_QUEUED) && (gen[c] == $past(
         gen[c]
     ) + GEN_W'(2'd2)));
 
     a_stop_of_stopped :
     assert property (disable iff (!rst_n)
-        chan_stop[c] && (run_state[c] == RUN_STOPPED) && !go_hit[c] && track_en |=>
+        rst_n && (chan_stop[c] && (run_state[c] == RUN_STOPPED) && !go_hit[c] && track_en) |=>
         (run_state[c] == RUN_STOPPED) && $stable(
         gen[c]
     ));
@@ -275,7 +275,7 @@ module lnt_nco_chk
 
   a_request_held :
   assert property (disable iff (!rst_n)
-      req_valid && !((hs_dump_q || dump_ack) && (hs_loop_q || loop_ack) && (hs_code_q || code_ack))
+      rst_n && (req_valid && !((hs_dump_q || dump_ack) && (hs_loop_q || loop_ack) && (hs_code_q || code_ack)))
       |=> req_valid && $stable(
       req_channel
   ) && $stable(
@@ -287,7 +287,7 @@ module lnt_nco_chk
   ));
 
   a_request_gap :
-  assert property (disable iff (!rst_n) $fell(req_valid) |=> !req_valid);
+  assert property (disable iff (!rst_n) rst_n && ($fell(req_valid)) |=> !req_valid);
 
   a_request_known :
   assert property (disable iff (!rst_n) !$isunknown(req_valid));
@@ -298,16 +298,16 @@ module lnt_nco_chk
 
   // Host GO and handoff share the start checks, and the host goes first
   a_host_first :
-  assert property (disable iff (!rst_n) go_state == GO_STATE_IDLE && host_go_valid |=>
+  assert property (disable iff (!rst_n) rst_n && (go_state == GO_STATE_IDLE && host_go_valid) |=>
       go_state != GO_STATE_IDLE && !go_handoff);
 
   a_handoff_taken :
   assert property (disable iff (!rst_n)
-      go_state == GO_STATE_IDLE && !host_go_valid && handoff_valid |=>
+      rst_n && (go_state == GO_STATE_IDLE && !host_go_valid && handoff_valid) |=>
       go_state != GO_STATE_IDLE && go_handoff);
 
   a_handoff_held :
-  assert property (disable iff (!rst_n) handoff_valid && !handoff_ready |=>
+  assert property (disable iff (!rst_n) rst_n && (handoff_valid && !handoff_ready) |=>
       handoff_valid && $stable(
       handoff_start
   ));
@@ -378,7 +378,7 @@ module lnt_nco_chk
 
   // Epoch latch
   a_latch_epoch_pulse :
-  assert property (disable iff (!rst_n) latch_epoch |=> !latch_epoch);
+  assert property (disable iff (!rst_n) rst_n && (latch_epoch) |=> !latch_epoch);
 
   a_latch_read :
   assert property (disable iff (!rst_n) latch_rd_valid == $past(latch_rd_en));

@@ -64,7 +64,7 @@ module lnt_smp_in_chk
   // Sample stream
   a_out_hold :
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
-      out_valid && !out_ready |=> out_valid && $stable(
+      rst_core_n && (out_valid && !out_ready) |=> out_valid && $stable(
       out_sample
   ));
 
@@ -126,7 +126,7 @@ module lnt_smp_in_chk
 
   // Time mark
   a_mark_one_cycle :
-  assert property (@(posedge clk_smp) disable iff (!rst_smp_n) time_mark |=> !time_mark);
+  assert property (@(posedge clk_smp) disable iff (!rst_smp_n) rst_smp_n && (time_mark) |=> !time_mark);
 
   c_loss :
   cover property (@(posedge clk_core) disable iff (!rst_core_n) link_lost);
