@@ -46,7 +46,8 @@ Ports
      - single_epoch (HANDOFF or PULL_IN) and pilot_confirmed per channel
    * - chanctl
      - lnt_chanctl_if.seq
-     - Run status, START_LATE and generation from lnt_nco, stop pulses to it
+     - Run status, START_LATE, generation and host STOP pulses from lnt_nco,
+       stop pulses to it
    * - chstat
      - lnt_chstat_if.source
      - State, mode, lock flags and latest C/N0 per channel, for lnt_meas
@@ -258,8 +259,8 @@ queue (REQ_PENDING), a search running, or a detection waiting for its handoff.
 
 search.pending is REQ_PENDING outside manual operation, held low in the cycle
 of a cancel so that the engine never sees a withdrawal and the next request of
-a channel together. A cancel is pulsed when a start, STOP, ACQUIRE or MANUAL
-meets a pending or running request. A result for a request that is no longer
+a channel together. A cancel is pulsed when a start, a host STOP, the STOP
+or ACQUIRE command or MANUAL meets a pending or running request. A result for a request that is no longer
 running (it was cancelled) is ignored.
 
 lnt_chan_seq_launch takes the waiting channels in round-robin order, one at a
@@ -288,6 +289,15 @@ going to 0 from HANDOFF or a tracking state is a stop the sequencer did not
 make, and the channel goes to IDLE, with START_LATE when it came from 1 and
 NCO_STATUS.START_LATE is set. The sequencer's own stops find the channel in
 REACQ or IDLE already.
+
+A host STOP written to NCO_START reaches us as ``chanctl.host_stop``, in the
+cycle in which run shows the stop, also for a channel that is already
+stopped. It acts as the STOP command without the stop pulse: the state
+becomes IDLE, a pending or running request is cancelled and a waiting
+detection is withdrawn. It acts ahead of the other events of the cycle, so a
+start that the NCO took after the stop (a GO or an offered handoff in the
+same cycle) still puts the channel in HANDOFF. On a stopped IDLE channel with
+nothing pending it changes nothing.
 
 .. list-table::
    :header-rows: 1
@@ -385,6 +395,12 @@ so the host does not lose an event that repeats while CHAN_EVENT is being
 cleared. Enabling a bit that is already set changes SEQ_EVENT_SUMMARY but does
 not raise chan_event.
 
+chan_event is the OR of one flop per channel that holds whether an enabled
+event was set in the previous cycle. The event set of a cycle depends on the
+acquisition engine's take, which arrives late, so we register it per channel
+before the 24-way OR. The pulse keeps its timing, one cycle after the update
+stage.
+
 
 Verification
 ============
@@ -403,9 +419,6 @@ a refused start and a start withdrawn during its offer.
 Limitations
 ===========
 
-* A host STOP written to NCO_START on a channel that is already stopped does not
-  reach the sequencer, so it does not cancel a pending request. The STOP
-  command does.
 * A host start does not clear the phase registers, because the host may have
   written the phases for it. A handoff does.
 * The pilot sum uses the 32 bits of Re(P_C) that lnt_disc delivers. A pilot

@@ -43,6 +43,9 @@ Ports
    * - start
      - lnt_start_if.loop
      - Channel starts, acknowledged with ``loop_ack``
+   * - chanctl
+     - lnt_chanctl_if.loop
+     - Generation of each channel as NCO_STATUS shows it
    * - cfg
      - lnt_cfg_if.sink
      - Spacings and profile numbers of a starting channel
@@ -61,9 +64,25 @@ Requests
 --------
 
 The sequencer takes a request in IDLE, when no start is waiting, and reads
-the channel's row in the same cycle. In LOAD the row is checked. A request for
-a channel that was never started, or whose generation differs from the row's,
-is dropped and counted on ``stale_drop_loop`` two cycles after it was taken.
+the channel's row in the same cycle. In the same cycle we compare the
+request's generation with the channel's generation in the NCO
+(``chanctl.gen``) and keep the result. In LOAD the row is checked. A request
+is stale when its channel was never started, when its generation differs from
+the row's, or when it differed from the NCO's at the take. A stale request is
+dropped and counted on ``stale_drop_loop`` two cycles after it was taken,
+whether or not the sequencer marked it for commit.
+
+The NCO compare is what catches a request of the old run that arrives after
+a GO or STOP but before the start has rewritten the row. The sequencer has
+already cleared ``commit`` for such a request, and without the compare it
+would be dropped silently. A request that was committed when it left the
+sequencer and went stale later is counted here if we take it after the
+generation changed, and otherwise by the NCO when its commit arrives, so
+every update of an old run is counted once. Note that the record with which
+the sequencer leaves tracking (commit 0) is counted as well if it reaches us
+after the sequencer's own stop, which only happens when we are still busy
+with an earlier request.
+
 A current request with ``commit`` clear is dropped without a count, and
 neither the row nor the shadow is touched. The filters therefore hold their
 state through manual operation, and the pull-in count does not advance.
@@ -159,7 +178,9 @@ gives ``loop_ack`` in the same cycle. The row holds:
 * the two spacings and the four profile numbers of the channel's
   configuration
 
-A request of the old generation that arrives later is dropped as stale. We remember the acknowledged channel
+A request of the old generation that arrives later is dropped as stale, and
+so is one that arrives between the GO and the start, because the NCO's
+generation has already moved on. We remember the acknowledged channel
 and generation until ``req_valid`` falls, so a request held for the other
 units is acknowledged once. ``req_code_freq`` is not used, because the code
 word is formed from the carrier word and the DLL, whose state starts at zero.
@@ -514,7 +535,8 @@ shifter. The longer paths outside the datapath are listed below.
    * - LOAD
      - The RAM read data through the 8-bit generation compare to the load
        enable of the register file, and the profile numbers through the
-       8-way profile select into the snapshot
+       8-way profile select into the snapshot. The compare with the NCO's
+       generation is registered at the take, so it adds only an OR here.
    * - writer
      - A 35-bit add that forms abs(delta) + 2^25 with the sign as carry-in
 
@@ -539,7 +561,10 @@ the start acknowledgements and its own copy of the datapath's destinations.
      - one commit for each current request with commit set, in order, with
        its channel, generation and epoch tag
    * - Stale requests
-     - counted two cycles after they are taken, and nothing else counted
+     - counted two cycles after they are taken, and nothing else counted. A
+       request is current only when its generation matches both the model
+       and ``chanctl.gen``. A cover marks an uncommitted request of a run
+       that the NCO has already left, taken before the row was rewritten
    * - Starts
      - one acknowledge per request, while it is held, together with the
        row write of that channel with its generation, mode, staged word and

@@ -25,7 +25,9 @@ Ports
      - Core clock and synchronous active-low reset.
    * - latch
      - lnt_latch_if.sink
-     - Epoch pulse and sample index, bank read port, bank release (done).
+     - Epoch pulse and sample index, refused-epoch pulse (missed), bank
+       window (pending), our busy level (reader_busy), bank read port, bank
+       release (done).
    * - chstat
      - lnt_chstat_if.sink
      - Sequencer state, mode in force, lock flags and latest C/N0 per channel.
@@ -46,7 +48,9 @@ Operation
 =========
 
 The unit is idle until ``latch.epoch`` pulses. It then goes through three
-phases and returns to idle. MEAS_STATUS.BUSY is 1 in all of them.
+phases and returns to idle. MEAS_STATUS.BUSY is 1 in all of them, and also
+while the latch banks are being written or hold a set (``latch.pending``), so
+BUSY rises in the round of the epoch sample.
 
 .. list-table::
    :header-rows: 1
@@ -70,9 +74,9 @@ phases and returns to idle. MEAS_STATUS.BUSY is 1 in all of them.
        and builds the record. It finishes when the mask is empty and the last
        record has been taken.
 
-MEAS_CFG.EN and the sample index are sampled when the epoch is accepted, so
+MEAS_CFG.EN and the sample index are sampled when the epoch pulse arrives, so
 one epoch produces either all of its records or none. MEAS_EPOCHS increments
-and the MEAS_EPOCH event pulses for every accepted epoch, with or without
+and the MEAS_EPOCH event pulses for every announced epoch, with or without
 records.
 
 For example, with all 24 channels active and the sink always ready, the banks
@@ -198,11 +202,12 @@ Registers
    * - 0x004
      - MEAS_STATUS
      - RO
-     - Bit 0 BUSY, 1 from the accepted epoch until the unit is idle again.
+     - Bit 0 BUSY, 1 from the round of a taken epoch until the unit is idle
+       again.
    * - 0x008
      - MEAS_EPOCHS
      - RO
-     - Accepted epochs, wrapping at 2^32. Ignored epochs are not counted.
+     - Taken epochs, wrapping at 2^32. Refused epochs are not counted.
 
 Any other offset in the window, a partial strobe, an unaligned address and a
 write to a read-only register are answered with SLVERR. The response comes
@@ -211,15 +216,17 @@ one cycle after the request.
 Overruns
 ========
 
-An epoch pulse that arrives while BUSY is 1 is ignored. We count it on
-``events.meas_overrun`` and pulse ``latch.done`` in the next cycle, so the
-banks are free again for the following epoch. No record comes from an ignored
-epoch, and MEAS_EPOCHS does not change.
+The decision is made in the latch of lnt_nco, at the round that takes the
+epoch sample. We drive ``latch.reader_busy`` while we are out of idle, and the
+latch takes the epoch only when its banks are free and reader_busy is 0, which
+is exactly when BUSY is 0. Otherwise it pulses ``latch.missed`` one cycle
+later, and we count that pulse on ``events.meas_overrun``. No record comes
+from a refused epoch, and MEAS_EPOCHS does not change.
 
-The latch in lnt_nco does not announce an epoch whose round finds the banks
-still filling or not yet released, and it does not report that it dropped
-one either. Such an epoch is lost without being counted. It can only happen
-for epoch flags less than about four samples apart.
+An epoch in the sample right after a taken one finds the banks still being
+written and is refused the same way. Because the latch only announces a set
+it took while we were idle, ``latch.epoch`` never arrives while we are busy,
+and at most one epoch is refused per round, so meas_overrun is 0 or 1.
 
 Checks
 ======
@@ -234,15 +241,18 @@ lnt_fifo_chk is bound to the output buffer of the record stage.
    * - Group
      - Properties
    * - Latch banks
-     - The epoch is a one-cycle pulse and only comes while the banks are free.
+     - The epoch is a one-cycle pulse and only comes while the banks are free
+       and the unit is idle.
        Done only releases held banks, and the banks are released within 64
        cycles. Read data follows a read by one cycle. Reads happen only while
        BUSY and the banks are held. A latched active entry has an epoch below
        18,000 and a tick below 20,460.
    * - Epochs
-     - meas_epoch follows an accepted epoch and meas_overrun an ignored one,
-       each by one cycle. BUSY rises only after an epoch pulse, and when it
-       falls every expected record has been sent.
+     - meas_epoch follows an epoch pulse and meas_overrun a missed pulse, each
+       by one cycle. A missed epoch found BUSY at 1, and the banks only start
+       a set while BUSY is 0. BUSY is the OR of the unit's own phases and the
+       bank window. The unit leaves idle only after an epoch pulse, and when
+       BUSY falls every expected record has been sent.
    * - Records
      - Valid is known and is held with a stable record until taken, and only
        while BUSY. Each record belongs to a latched active channel of an epoch

@@ -211,6 +211,7 @@ module lnt_chan_seq
       .run              (chanctl.run),
       .start_late       (chanctl.start_late),
       .gen              (chanctl.gen),
+      .host_stop        (chanctl.host_stop),
       .stop             (chanctl.stop),
       .cmd_valid        (cmd_valid),
       .cmd_channel      (cmd_channel),

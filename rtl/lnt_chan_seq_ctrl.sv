@@ -1,9 +1,9 @@
 // Tracking state machines of the 24 channels. A record at the update stage
 // moves its channel's dwell, lock and loss counts and may change its state.
-// In the same cycle the acquisition engine takes requests and reports results,
-// the handoff unit reports a start, the NCO reports run changes and the host
-// gives commands. They act in that order on the record's outcome, so a command
-// wins over everything else.
+// In the same cycle a host STOP arrives from the NCO, the acquisition engine
+// takes requests and reports results, the handoff unit reports a start, the
+// NCO reports run changes and the host gives commands. They act in that order
+// on the record's outcome, so a command wins over everything else.
 module lnt_chan_seq_ctrl
   import lnt_pkg::*;
   import lnt_chan_seq_pkg::*;
@@ -21,6 +21,7 @@ module lnt_chan_seq_ctrl
     input  logic [NUM_CHANNELS-1:0][      1:0] run,
     input  logic [NUM_CHANNELS-1:0]            start_late,
     input  logic [NUM_CHANNELS-1:0][GEN_W-1:0] gen,
+    input  logic [NUM_CHANNELS-1:0]            host_stop,
     output logic [NUM_CHANNELS-1:0]            stop,
 
     // Host commands
@@ -345,7 +346,7 @@ module lnt_chan_seq_ctrl
       };
 
   //--------------------------------------------------------------------------
-  // Record, requests, results, handoffs, run changes, then commands
+  // Record, host stops, requests, results, handoffs, run changes, then commands
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
@@ -377,6 +378,14 @@ module lnt_chan_seq_ctrl
       event_set[c].bit_sync = record && upd_bit_sync;
       event_set[c].pilot = record && upd_pilot_confirm;
       event_set[c].start_late = halted && (run_q[c] == CHAN_STARTING) && start_late[c];
+
+      // A host STOP acts as the STOP command, also on a stopped channel that
+      // waits for a search. It goes ahead of a start in the same cycle, which
+      // the NCO took after the stop.
+      if (host_stop[c]) begin
+        cancel_next[c] = chan_next[c].req_pending || chan_next[c].searching;
+        chan_next[c] = drop_request(leave_tracking(chan_next[c], STATE_IDLE));
+      end
 
       // The engine took the request into its queue
       if (search_take[c] && chan_next[c].req_pending) begin

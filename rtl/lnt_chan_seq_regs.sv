@@ -105,7 +105,7 @@ module lnt_chan_seq_regs
   logic [DEADLINE_W-1:0] sc_deadline_q;
   seq_events_t [NUM_CHANNELS-1:0] events_q;
   seq_events_t [NUM_CHANNELS-1:0] enables_q;
-  logic chan_event_q;
+  logic [NUM_CHANNELS-1:0] event_hit_q;
 
   logic cmd_valid_q;
   logic [CHAN_W-1:0] cmd_channel_q;
@@ -378,21 +378,21 @@ module lnt_chan_seq_regs
     end
   end
 
-  // Every enabled event raises CHAN_EVENT, even when its bit is already set
+  // Every enabled event raises CHAN_EVENT, even when its bit is already set.
+  // We register the hit of each channel and OR the flops, because the event
+  // set comes late in the cycle (after the acquisition take) and the register
+  // unit takes chan_event straight into a flop.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      chan_event_q <= 1'b0;
+      event_hit_q <= '0;
     end else begin
-      chan_event_q <= 1'b0;
       for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-        if ((event_set[c] & enables_q[c]) != '0) begin
-          chan_event_q <= 1'b1;
-        end
+        event_hit_q[c] <= (event_set[c] & enables_q[c]) != '0;
       end
     end
   end
 
-  assign chan_event = chan_event_q;
+  assign chan_event = event_hit_q != '0;
 
   // Read data
   always_comb begin

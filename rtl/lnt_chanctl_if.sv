@@ -10,7 +10,14 @@ interface lnt_chanctl_if;
   // one-cycle pulse per channel, acts as an NCO_START STOP
   logic [NUM_CHANNELS-1:0] stop;
 
-  modport nco(output run, output start_late, output gen, input stop);
+  // one-cycle pulse per channel for a host NCO_START STOP, stopped channels included,
+  // in the cycle the run status shows the stop
+  logic [NUM_CHANNELS-1:0] host_stop;
 
-  modport seq(input run, input start_late, input gen, output stop);
+  modport nco(output run, output start_late, output gen, output host_stop, input stop);
+
+  modport seq(input run, input start_late, input gen, input host_stop, output stop);
+
+  // the loop drops work of a generation that is no longer the channel's
+  modport loop(input gen);
 endinterface

@@ -6,6 +6,15 @@ interface lnt_latch_if;
   logic epoch;
   logic [INDEX_W-1:0] epoch_index;
 
+  // an epoch flag refused because the banks or the reader were busy, one pulse each
+  logic missed;
+
+  // banks are being written or hold a set
+  logic pending;
+
+  // the reader still works on an earlier set, so no epoch is taken
+  logic reader_busy;
+
   // bank read port
   logic rd_en;
   logic [CHAN_W-1:0] rd_channel;
@@ -18,6 +27,9 @@ interface lnt_latch_if;
   modport source(
       output epoch,
       output epoch_index,
+      output missed,
+      output pending,
+      input reader_busy,
       input rd_en,
       input rd_channel,
       output rd_valid,
@@ -28,6 +40,9 @@ interface lnt_latch_if;
   modport sink(
       input epoch,
       input epoch_index,
+      input missed,
+      input pending,
+      output reader_busy,
       output rd_en,
       output rd_channel,
       input rd_valid,

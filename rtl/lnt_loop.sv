@@ -2,8 +2,8 @@
 // filters of one channel as microcode on a pipelined multiply-accumulate
 // datapath, with the channel's filter state in a RAM row. The new NCO words are
 // written to the channel's shadow and committed with the request's epoch tag.
-// Requests of an old generation are dropped and counted, and a channel start
-// rewrites the row between requests.
+// Requests of a generation that is no longer the channel's are dropped and
+// counted, and a channel start rewrites the row between requests.
 module lnt_loop
   import lnt_pkg::*;
   import lnt_loop_pkg::*;
@@ -14,6 +14,7 @@ module lnt_loop
     lnt_loop_req_if.sink req,
     lnt_shadow_if.source shadow,
     lnt_start_if.loop    start,
+    lnt_chanctl_if.loop  chanctl,
     lnt_cfg_if.sink      cfg,
     lnt_reg_if.slave     reg_bus,
     lnt_event_if.loop    events
@@ -84,6 +85,7 @@ module lnt_loop
       .rst_n      (rst_core_n),
       .req        (req),
       .start      (start),
+      .chan_gen   (chanctl.gen),
       .cfg        (cfg),
       .profiles   (profiles),
       .f_sc       (f_sc),

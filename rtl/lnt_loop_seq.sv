@@ -15,6 +15,9 @@ module lnt_loop_seq
     lnt_start_if.loop    start,
     lnt_cfg_if.sink      cfg,
 
+    // Generation of each channel as NCO_STATUS shows it
+    input logic [NUM_CHANNELS-1:0][GEN_W-1:0] chan_gen,
+
     input profile_t [NUM_PROFILES-1:0] profiles,
     input logic     [      FREQ_W-1:0] f_sc,
     input logic     [      FREQ_W-1:0] f_tick,
@@ -108,6 +111,7 @@ module lnt_loop_seq
 
   // Record, taken at the accept
   record_t record_q;
+  logic old_gen_q;
   logic [N2_W-1:0] n2_q;
   logic [SPAN_K_W-1:0] span_k_q;
   logic [SPAN_K1_W-1:0] span_k1_q;
@@ -135,6 +139,7 @@ module lnt_loop_seq
 
   logic start_new;
   logic accept;
+  logic [GEN_W-1:0] accept_gen;
   logic started;
   logic stale;
   logic run;
@@ -191,7 +196,10 @@ module lnt_loop_seq
           profile_coherent: ram_rd_data.profile_coherent,
           profile_freq: ram_rd_data.profile_freq
       };
-  assign stale = (state_q == SEQ_LOAD) && (!started || (ram_rd_data.gen != record_q.gen));
+  // A record is stale when its run was stopped or restarted, which the NCO
+  // shows at once, or when the start has already rewritten the row
+  assign stale = (state_q == SEQ_LOAD) &&
+      (!started || old_gen_q || (ram_rd_data.gen != record_q.gen));
   assign run = (state_q == SEQ_LOAD) && !stale && record_q.commit;
   assign stale_drop = stale;
 
@@ -246,10 +254,20 @@ module lnt_loop_seq
   assign ram_rd_en   = accept;
   assign ram_rd_addr = req.req.channel;
 
+  always_comb begin
+    accept_gen = '0;
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      if (req.req.channel == CHAN_W'(c)) begin
+        accept_gen = chan_gen[c];
+      end
+    end
+  end
+
   // Record
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       record_q <= '0;
+      old_gen_q <= 1'b0;
       n2_q <= '0;
       span_k_q <= '0;
       span_k1_q <= '0;
@@ -274,6 +292,7 @@ module lnt_loop_seq
           next_b1c_freq: req.req.in_force.next_b1c_freq,
           next_b1i_freq: req.req.in_force.next_b1i_freq
       };
+      old_gen_q <= req.req.gen != accept_gen;
       n2_q <= N2_W'(req.req.epochs) * N2_W'(req.req.epochs);
       span_k_q <= SPAN_K_W'(req.req.epochs) * SPAN_K_W'(SAMPLES_HALF_EPOCH);
       span_k1_q <= SPAN_K1_W'(req.req.in_force.next_epochs) * SPAN_K1_W'(SAMPLES_EPOCH);

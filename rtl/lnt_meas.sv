@@ -1,9 +1,9 @@
 // Measurement unit. At each latched epoch it reads the 24 latch bank entries
 // into its own RAM, releases the banks, and works out each channel's combined
 // delay on the way in. Once the last delay is written it sends one record per
-// active channel in channel order, if records were enabled at the epoch. An
-// epoch that arrives before the previous one is written out is dropped and
-// counted.
+// active channel in channel order, if records were enabled at the epoch. The
+// latch refuses an epoch while its banks or this unit are busy, and we count
+// each refusal as an overrun.
 module lnt_meas
   import lnt_pkg::*;
   import lnt_meas_pkg::*;
@@ -29,9 +29,9 @@ module lnt_meas
   } meas_state_e;
 
   meas_state_e state_q;
+  logic working;
   logic busy;
   logic epoch_taken;
-  logic epoch_overrun;
   logic enable;
   logic enable_q;
   logic [INDEX_W-1:0] index_q;
@@ -56,10 +56,12 @@ module lnt_meas
   meas_entry_t read_entry;
   meas_delay_t read_delay;
 
-  // Epoch acceptance
-  assign busy = state_q != MEAS_IDLE;
-  assign epoch_taken = latch.epoch && !busy;
-  assign epoch_overrun = latch.epoch && busy;
+  // Epoch acceptance. The latch only announces a set that it took while we
+  // were idle, so every announced epoch is taken.
+  assign working = state_q != MEAS_IDLE;
+  assign busy = working || latch.pending;
+  assign epoch_taken = latch.epoch;
+  assign latch.reader_busy = working;
 
   // Control
   assign copy_last = copy_channel_q == CHANNEL_LAST;
@@ -122,11 +124,11 @@ module lnt_meas
       if (latch.rd_valid) begin
         active_q[return_channel_q] <= latch.rd_data.active;
       end
-      done_q <= (latch.rd_valid && return_last) || epoch_overrun;
+      done_q <= latch.rd_valid && return_last;
     end
   end
 
-  // The banks go back after the last read, or at once for an ignored epoch
+  // The banks go back after the last read
   assign latch.done = done_q;
 
   // Latched state
@@ -224,7 +226,7 @@ module lnt_meas
       events.meas_overrun <= '0;
       events.meas_epoch   <= 1'b0;
     end else begin
-      events.meas_overrun <= EVENT_INC_W'(epoch_overrun);
+      events.meas_overrun <= EVENT_INC_W'(latch.missed);
       events.meas_epoch   <= epoch_taken;
     end
   end

@@ -84,6 +84,7 @@ module lnt_nco
 
   // Register window
   logic stop_valid;
+  logic [NUM_CHANNELS-1:0] host_stop_q;
   logic [CHAN_W-1:0] stop_channel;
   logic shd_wr_en;
   logic [CHAN_W-1:0] shd_wr_channel;
@@ -326,6 +327,9 @@ module lnt_nco
       .wr_data(latch_data),
       .epoch(latch.epoch),
       .epoch_index(latch.epoch_index),
+      .missed(latch.missed),
+      .pending(latch.pending),
+      .reader_busy(latch.reader_busy),
       .rd_en(latch.rd_en),
       .rd_channel(latch.rd_channel),
       .rd_valid(latch.rd_valid),
@@ -374,6 +378,19 @@ module lnt_nco
 
   assign chanctl.start_late = start_late;
   assign chanctl.gen = gen;
+
+  // Host STOP, aligned with the run status it changes
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      host_stop_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        host_stop_q[c] <= stop_valid && (stop_channel == CHAN_W'(c));
+      end
+    end
+  end
+
+  assign chanctl.host_stop = host_stop_q;
 
   // I of a handoff
   assign handoff.index = round_index;

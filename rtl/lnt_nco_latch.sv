@@ -1,7 +1,8 @@
 // Epoch latch banks, eight entries a lane. A round whose sample carries the
 // epoch flag latches every slot at its write-back, provided the banks are
-// free. When the last slot is in, the set is announced, and the banks stay
-// closed to later epochs until the reader releases them.
+// free and the reader is idle. When the last slot is in, the set is announced,
+// and the banks stay closed to later epochs until the reader releases them. An
+// epoch flag that finds the banks or the reader busy is refused and reported.
 module lnt_nco_latch
   import lnt_pkg::*;
 (
@@ -22,6 +23,9 @@ module lnt_nco_latch
     // Reader
     output logic                 epoch,
     output logic   [INDEX_W-1:0] epoch_index,
+    output logic                 missed,
+    output logic                 pending,
+    input  logic                 reader_busy,
     input  logic                 rd_en,
     input  logic   [ CHAN_W-1:0] rd_channel,
     output logic                 rd_valid,
@@ -40,6 +44,7 @@ module lnt_nco_latch
   latch_e state_q;
   logic round_latch_q;
   logic epoch_q;
+  logic missed_q;
   logic [INDEX_W-1:0] epoch_index_q;
   latch_t [NUM_ENGINES-1:0] bank_data;
   logic capture;
@@ -47,7 +52,7 @@ module lnt_nco_latch
   logic [ENGINE_W-1:0] rd_engine;
   logic [SLOT_W-1:0] rd_slot;
 
-  assign capture = take && take_epoch && (state_q == LATCH_IDLE);
+  assign capture = take && take_epoch && (state_q == LATCH_IDLE) && !reader_busy;
 
   // Every lane writes its slots in the same cycles, so lane 0 marks the end
   assign last_write = wr_valid[0] && (wr_slot[0] == SLOT_LAST);
@@ -57,9 +62,11 @@ module lnt_nco_latch
       state_q <= LATCH_IDLE;
       round_latch_q <= 1'b0;
       epoch_q <= 1'b0;
+      missed_q <= 1'b0;
       epoch_index_q <= '0;
     end else begin
       epoch_q <= 1'b0;
+      missed_q <= take && take_epoch && !capture;
       if (take) begin
         round_latch_q <= capture;
       end
@@ -91,6 +98,8 @@ module lnt_nco_latch
   assign round_latch = round_latch_q;
   assign epoch = epoch_q;
   assign epoch_index = epoch_index_q;
+  assign missed = missed_q;
+  assign pending = state_q != LATCH_IDLE;
 
   // Banks, one array of eight entries a lane
   for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_bank

@@ -103,6 +103,7 @@ module lnt_nco_start
   logic hs_stop_sel;
   logic acks_done;
   logic hs_current;
+  logic [INDEX_W-1:0] hs_lead;
   logic hs_late;
 
   // Commands per channel; a stop of a stopped channel does nothing. A GO in
@@ -161,7 +162,9 @@ module lnt_nco_start
   end
 
   assign hs_current = (hs_run_sel == RUN_REQUEST) && (hs_gen_sel == hs_gen_q) && !hs_stop_sel;
-  assign hs_late = hs_index_q < next_index;
+  // Sample indices wrap at 2^48, so S0 has passed when S0 - next index is negative
+  assign hs_lead = hs_index_q - next_index;
+  assign hs_late = hs_lead[INDEX_W-1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

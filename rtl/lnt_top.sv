@@ -249,6 +249,7 @@ module lnt_top
       .req(loop_requests),
       .shadow(loop_shadow),
       .start(start),
+      .chanctl(chanctl),
       .cfg(cfg),
       .reg_bus(loop_bus),
       .events(events)

@@ -19,6 +19,8 @@ bind lnt_chan_seq lnt_chan_seq_chk u_chan_seq_chk (
     .single_epoch        (seqctl.single_epoch),
     .pilot_confirmed     (seqctl.pilot_confirmed),
     .stop                (chanctl.stop),
+    .host_stop           (chanctl.host_stop),
+    .run                 (chanctl.run),
     .status              (status),
     .mode                (mode),
     .event_set           (event_set),

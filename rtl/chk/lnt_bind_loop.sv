@@ -16,6 +16,7 @@ bind lnt_loop lnt_loop_chk u_loop_chk (
     .start_b1c_freq(start.req_b1c_freq),
     .start_b1i_freq(start.req_b1i_freq),
     .loop_ack(start.loop_ack),
+    .chan_gen(chanctl.gen),
     .stale_drop(events.stale_drop_loop),
     .ram_rd_en(ram_rd_en),
     .ram_rd_addr(ram_rd_addr),

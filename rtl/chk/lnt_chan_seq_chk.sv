@@ -31,6 +31,8 @@ module lnt_chan_seq_chk
     input logic        [NUM_CHANNELS-1:0] single_epoch,
     input logic        [NUM_CHANNELS-1:0] pilot_confirmed,
     input logic        [NUM_CHANNELS-1:0] stop,
+    input logic        [NUM_CHANNELS-1:0] host_stop,
+    input logic        [NUM_CHANNELS-1:0][1:0] run,
     input seq_status_t [NUM_CHANNELS-1:0] status,
     input mode_e       [NUM_CHANNELS-1:0] mode,
     input seq_events_t [NUM_CHANNELS-1:0] event_set,
@@ -147,7 +149,7 @@ module lnt_chan_seq_chk
   assert property (disc_valid |-> !$isunknown(disc));
 
   a_disc_held :
-  assert property (disc_valid && !disc_ready |=> disc_valid && $stable(disc));
+  assert property (rst_n && (disc_valid && !disc_ready) |=> disc_valid && $stable(disc));
 
   // A channel number past the last channel would read zeros from the histories
   a_disc_channel :
@@ -157,7 +159,7 @@ module lnt_chan_seq_chk
   assert property (req_valid |-> !$isunknown(req));
 
   a_req_held :
-  assert property (req_valid && !req_ready |=> req_valid && $stable(req));
+  assert property (rst_n && (req_valid && !req_ready) |=> req_valid && $stable(req));
 
   a_one_record_per_channel :
   assert property (disc_take |-> !channel_inside);
@@ -210,7 +212,7 @@ module lnt_chan_seq_chk
   assert property (handoff_valid |-> !$isunknown(handoff_start));
 
   a_handoff_held :
-  assert property (handoff_valid && !handoff_ready |=> handoff_valid && $stable(handoff_start));
+  assert property (rst_n && (handoff_valid && !handoff_ready) |=> handoff_valid && $stable(handoff_start));
 
   c_handoff :
   cover property (handoff_valid && handoff_ready);
@@ -265,6 +267,17 @@ module lnt_chan_seq_chk
 
     a_stop_leaves :
     assert property (stop[c] |-> status[c].state inside {STATE_IDLE, STATE_REACQ});
+
+    // A host STOP of a stopped channel ends its request and leaves it in IDLE
+    a_host_stop_idle :
+    assert property (rst_n && (host_stop[c] && (run[c] == CHAN_STOPPED)) |=>
+        (status[c].state == STATE_IDLE) && !status[c].req_pending && !handing[c]);
+
+    a_host_stop_cancel :
+    assert property (rst_n && (host_stop[c] && status[c].req_pending) |=> search_cancel[c]);
+
+    c_host_stop_request :
+    cover property (host_stop[c] && status[c].req_pending);
 
     a_state_event :
     assert property ((status[c].state != $past(status[c].state)) |-> $past(event_set[c].state));

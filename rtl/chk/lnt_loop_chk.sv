@@ -30,6 +30,9 @@ module lnt_loop_chk
     input logic  [FREQ_W-1:0] start_b1i_freq,
     input logic               loop_ack,
 
+    // Generation of each channel in the NCO
+    input logic [NUM_CHANNELS-1:0][GEN_W-1:0] chan_gen,
+
     input logic [EVENT_INC_W-1:0] stale_drop,
 
     // State RAM
@@ -76,6 +79,7 @@ module lnt_loop_chk
   logic accept;
   logic accept_current;
   logic accept_stale;
+  logic accept_before_row;
   logic [1:0] stale_past_q;
   logic load_channel_valid_q;
   logic [CHAN_W-1:0] load_channel_q;
@@ -111,8 +115,12 @@ module lnt_loop_chk
 
   assign accept = req_valid && req_ready;
   assign accept_current = accept && (req.channel < CHAN_W'(NUM_CHANNELS)) &&
-      started_q[req.channel] && (gen_model_q[req.channel] == req.gen);
+      started_q[req.channel] && (gen_model_q[req.channel] == req.gen) &&
+      (chan_gen[req.channel] == req.gen);
   assign accept_stale = accept && !accept_current;
+  assign accept_before_row = accept && (req.channel < CHAN_W'(NUM_CHANNELS)) &&
+      started_q[req.channel] && (gen_model_q[req.channel] == req.gen) &&
+      (chan_gen[req.channel] != req.gen);
 
   assign shadow_take = shadow_valid && shadow_ready;
   assign commit_take = shadow_take && (shadow_write.field == SHADOW_COMMIT);
@@ -257,7 +265,7 @@ module lnt_loop_chk
   assert property (disable iff (!rst_n) shadow_valid |-> !$isunknown(shadow_write));
 
   a_shadow_hold :
-  assert property (disable iff (!rst_n) shadow_valid && !shadow_ready |=> shadow_valid && $stable(
+  assert property (disable iff (!rst_n) rst_n && (shadow_valid && !shadow_ready) |=> shadow_valid && $stable(
       shadow_write
   ));
 
@@ -305,6 +313,10 @@ module lnt_loop_chk
   // Stale records are counted two cycles after they are taken, and only they
   a_stale_counted :
   assert property (disable iff (!rst_n) stale_drop == EVENT_INC_W'(stale_past_q[1]));
+
+  // A record of a stopped or restarted run that arrives before the row is rewritten
+  c_stale_before_row :
+  cover property (disable iff (!rst_n) accept_before_row && !req.commit);
 
   // Start: acknowledged once per request, with its row written and nothing of
   // the channel left inside the loop

@@ -12,6 +12,9 @@ module lnt_meas_chk
     // Latch banks
     input logic                 latch_epoch,
     input logic   [INDEX_W-1:0] latch_epoch_index,
+    input logic                 latch_missed,
+    input logic                 latch_pending,
+    input logic                 latch_reader_busy,
     input logic                 latch_rd_en,
     input logic   [ CHAN_W-1:0] latch_rd_channel,
     input logic                 latch_rd_valid,
@@ -72,7 +75,7 @@ module lnt_meas_chk
     return (diff << 1) - HALF_FRAC;
   endfunction
 
-  assign accept = latch_epoch && !busy;
+  assign accept = latch_epoch;
   assign pop = rec_valid && rec_ready;
 
   // Banks held by the latch from its epoch until released
@@ -128,7 +131,7 @@ module lnt_meas_chk
 
   // Bank protocol
   a_epoch_pulse :
-  assert property (disable iff (!rst_n) latch_epoch |=> !latch_epoch);
+  assert property (disable iff (!rst_n) rst_n && (latch_epoch) |=> !latch_epoch);
 
   a_epoch_banks_free :
   assert property (disable iff (!rst_n) latch_epoch |-> !held_q);
@@ -138,6 +141,9 @@ module lnt_meas_chk
 
   a_banks_released :
   assert property (disable iff (!rst_n) hold_cycles_q < HOLD_W'(HOLD_MAX));
+
+  a_epoch_reader_idle :
+  assert property (disable iff (!rst_n) latch_epoch |-> !latch_reader_busy);
 
   a_read_latency :
   assert property (disable iff (!rst_n) latch_rd_valid == $past(latch_rd_en));
@@ -155,10 +161,19 @@ module lnt_meas_chk
   assert property (disable iff (!rst_n) meas_epoch == $past(accept));
 
   a_overrun_event :
-  assert property (disable iff (!rst_n) meas_overrun == $past(EVENT_INC_W'(latch_epoch && busy)));
+  assert property (disable iff (!rst_n) meas_overrun == $past(EVENT_INC_W'(latch_missed)));
 
-  a_busy_from_epoch :
-  assert property (disable iff (!rst_n) $rose(busy) |-> $past(latch_epoch));
+  a_missed_while_busy :
+  assert property (disable iff (!rst_n) latch_missed |-> $past(busy));
+
+  a_taken_while_idle :
+  assert property (disable iff (!rst_n) $rose(latch_pending) |-> $past(!busy));
+
+  a_busy_covers_banks :
+  assert property (disable iff (!rst_n) busy == (latch_reader_busy || latch_pending));
+
+  a_reader_from_epoch :
+  assert property (disable iff (!rst_n) $rose(latch_reader_busy) |-> $past(latch_epoch));
 
   a_all_records_out :
   assert property (disable iff (!rst_n) $fell(busy) |-> expected_q == '0);
@@ -168,7 +183,7 @@ module lnt_meas_chk
   assert property (disable iff (!rst_n) !$isunknown(rec_valid));
 
   a_rec_stable :
-  assert property (disable iff (!rst_n) rec_valid && !rec_ready |=> rec_valid && $stable(rec));
+  assert property (disable iff (!rst_n) rst_n && (rec_valid && !rec_ready) |=> rec_valid && $stable(rec));
 
   a_rec_busy :
   assert property (disable iff (!rst_n) rec_valid |-> busy);
@@ -212,6 +227,9 @@ module lnt_meas_chk
 
   c_overrun :
   cover property (disable iff (!rst_n) meas_overrun != '0);
+
+  c_missed_in_bank_window :
+  cover property (disable iff (!rst_n) latch_missed && latch_pending && !latch_reader_busy);
 
   c_rec_stall :
   cover property (disable iff (!rst_n) rec_valid && !rec_ready);

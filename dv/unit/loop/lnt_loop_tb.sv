@@ -182,6 +182,7 @@ module lnt_loop_tb #(
       .req       (loop_req),
       .shadow    (shadow),
       .start     (start),
+      .chanctl   (chanctl),
       .cfg       (cfg),
       .reg_bus   (loop_bus),
       .events    (events)
@@ -281,6 +282,7 @@ module lnt_loop_tb #(
     chanctl.run = '0;
     chanctl.start_late = '0;
     chanctl.gen = '0;
+    chanctl.host_stop = '0;
     phase.nh_valid = '0;
     phase.nh_offset = '0;
     phase.sec_valid = '0;

@@ -197,6 +197,7 @@ module lnt_seq_tb;
   end
 
   assign chanctl.run = run_q;
+  assign chanctl.host_stop = '0;
   assign chanctl.gen = gen_q;
   assign chanctl.start_late = start_late_q;
 
