@@ -502,8 +502,9 @@ epochs after the last full one, where a counter of half-epochs would run on for
 seven.
 
 Completed integrations go into the dump queue of 32 records, which lnt_disc
-drains. The queue applies backpressure to lnt_dump, and a partial-sum FIFO or
-dump queue that overflows anyway is counted.
+drains. An integration that finds the queue full is dropped and counted, so the
+queue never holds lnt_dump back. A symbol that cannot be handed on does, and a
+long symbol stall ends in partial-sum FIFO overflow.
 
 Each integration record carries the mode the channel was started in, the
 secondary-code phases of its closing partial sum and the NCO words that the

@@ -345,8 +345,13 @@ sample carries the gap flag. With the clocks locked, the FIFO does not overflow.
 
 When either domain is in reset, the other side stops. Leaving reset starts a
 request and acknowledge handshake between the domains that empties the FIFO
-before samples flow again (``STATUS.SMP_FLUSHING`` is 1 meanwhile). The gap
-rules of a reset are in `Clocks and resets`_.
+before samples flow again (``STATUS.SMP_FLUSHING`` is 1 meanwhile). Samples
+captured while the handshake runs are discarded with their epoch flags,
+including the one captured at the first edge out of a sample reset, so the
+first sample delivered afterwards is a later capture. Samples already in the
+FIFO when a sample reset begins may still be delivered while the reset crosses
+to the core domain, at most the 16 entries of the FIFO. The gap rules of a
+reset are in `Clocks and resets`_.
 
 The gap flag of the sample path is also kept as IRQ status bit 1 (SAMPLE_GAP).
 Measurement records carry that bit until the host clears it.
@@ -590,8 +595,8 @@ reads 0 and does not set its status bit.
      - Loop updates that missed the dump they were computed for.
    * - 6
      - STALE_DROP
-     - Partial sums, integrations, shadow writes and commits dropped for a
-       generation mismatch (sum of all sources).
+     - Partial sums, integrations, loop requests, shadow writes and commits
+       dropped for a generation mismatch (sum of all sources).
    * - 7
      - MEAS_OVERRUN
      - Measurement epochs ignored because the previous one was still being
@@ -1952,7 +1957,10 @@ the last bit, the integration runs on into the next one. Each engine's FIFO
 holds 8 partial sums, and a sum is lost when the FIFO holds 8 in the cycle it
 arrives, even if one leaves in that cycle. The flag is carried by the channel's
 next partial sum that enters the FIFO, so the integration that contains that
-sum is the one flagged LOST.
+sum is the one flagged LOST. An integration that runs on is reported once. Its
+sums hold the partial sums that arrived, its words, slew and steps are those of
+the partial sum that finally closes it, and N counts the epochs whose
+first-half partial sum arrived.
 
 FLL half-sums
 -------------
@@ -1999,7 +2007,9 @@ edge, because the start cuts into its first tick. A lost partial sum, or a
 change of the NH offset at a dump, abandons the symbol in progress.
 ``CH_MODE.SYM_EN`` and ``CH_TAG`` are read when a symbol completes. When the
 symbol output is stalled, partial sums wait in the engines' FIFOs, so a long
-stall ends as PSUM_OVERFLOW rather than as a lost symbol. Symbols are complex, so data
+stall ends as PSUM_OVERFLOW rather than as a lost symbol. A full dump queue
+does not hold the partial sums back: an integration that closes while the queue
+holds 32 is dropped and counted as DUMPQ_OVERFLOW. Symbols are complex, so data
 can be recovered differentially even while the subcarrier loop is open.
 
 Channel start and stop
@@ -2049,20 +2059,26 @@ order:
 Anything of the old generation that is met after step 1 (partial sums,
 integrations, symbol sums, loop updates and shadow writes) is dropped and
 counted as STALE_DROP, so nothing of the old run can reach the new one. A
-start is guaranteed to make S0 when S0 is at least 4,096 samples after the
-sample index at the GO write. If S0 has already passed when step 3 ends, the
-channel stays stopped, ``NCO_STATUS.START_LATE`` and the channel's START_LATE
-event are set, and nothing else happens. START_LATE clears at the next GO.
+loop request of the old generation counts once, whether or not it would have
+been committed. A start is guaranteed to make S0 when S0 is at least 4,096
+samples after the sample index at the GO write. If S0 has already passed when
+step 3 ends, the channel stays stopped, ``NCO_STATUS.START_LATE`` and the
+channel's START_LATE event are set, and nothing else happens. START_LATE
+clears at the next GO. Sample indices wrap at 2^48, so S0 has passed when
+(S0 - N) mod 2^48 is at least 2^47, where N is the index of the next sample
+the slots take.
 
 At a start the sequencer enters HANDOFF and then PULL_IN at S0, unless the
 channel is in manual operation (`Commands`_). The loop state starts from the
 staged words, with the integrators of the filters at zero.
 
 STOP, written to ``NCO_START`` or given as the STOP command of the sequencer,
-stops the slot at once, increments the generation, clears pending shadows,
-cancels a waiting acquisition request and returns the sequencer to IDLE. A STOP
-during a start abandons it. A STOP on a stopped channel with nothing pending has no effect. Clearing
-``CTRL.TRACK_EN`` stops all channels.
+stops the slot at once. If the channel was starting or running, the generation
+increments and pending shadows are cleared. In any state it withdraws the
+channel's acquisition request, pending, queued or running, and returns the
+sequencer to IDLE. A STOP during a start abandons it. A STOP on a stopped
+channel with nothing pending has no effect. Clearing ``CTRL.TRACK_EN`` stops
+all channels.
 
 NCO updates
 ===========
@@ -2786,8 +2802,9 @@ MEAS_EPOCH is set. If ``MEAS_CFG.EN`` is 1 when the epoch is latched, one
 measurement record per latched channel is formed, in ascending channel order,
 and otherwise none. ``MEAS_STATUS.BUSY`` is 1 from the latch until the last
 record has entered the record FIFO or been dropped. Without records, BUSY is 1
-only while the latch banks are copied, for about 30 core cycles. An epoch flag
-that arrives while BUSY is 1 is ignored and counted as MEAS_OVERRUN, and it
+only while the latch banks are written and copied, for about 45 core cycles,
+so an epoch flag three samples or fewer after a latched epoch always overruns. An epoch
+flag that arrives while BUSY is 1 is ignored and counted as MEAS_OVERRUN, and it
 does not increment MEAS_EPOCHS. Epochs at least 1,000 samples apart do not overrun, because a
 record that finds the record FIFO full is dropped rather than waited for.
 
@@ -2971,8 +2988,9 @@ had, ``DOPP_START = D_last - floor((B - 1) / 2) * DOPP_STEP``. D_last is taken
 from the carrier words in force after the dump of the integration that made
 the loss.
 
-A start of the channel (by the host or by another handoff), the STOP and
-ACQUIRE commands, and MANUAL withdraw the channel's request: a queued entry is
+A start of the channel (by the host or by another handoff), a STOP written to
+``NCO_START``, the STOP and ACQUIRE commands, and MANUAL withdraw the channel's
+request: a queued entry is
 removed, and a running search ends without a result.
 
 A detection is confirmed by a second search on a fresh snapshot, which runs
