@@ -416,6 +416,10 @@ class Bench {
 
   // Host side: resets
   void request_core_reset(unsigned cycles) { core_reset_left_ = cycles; }
+  // True at the last edge of a core reset, so what the host drives now meets rst_core_n high
+  bool core_reset_ending() const {
+    return core_in_reset && core_reset_left_ == 0 && initial_core_reset_ == 0;
+  }
 
   // Host side: the end of a test
   void finish_checks();
@@ -439,6 +443,10 @@ class Bench {
   bool core_in_reset = true;
   unsigned max_delay = 3;  // random valid delays on AW, W and AR
   bool verbose = false;  // print every register access and stream event
+  // Freeze the handshakes of lnt_dump's integration and symbol outputs, as a
+  // stalled consumer would (see lnt_tb.sv)
+  bool hold_integrations = false;
+  bool hold_symbols = false;
   uint64_t blanked_base = 0;  // model count when BLANKED was last cleared
   Cycle last_read_accept = 0;
   Cycle last_read_resp = 0;

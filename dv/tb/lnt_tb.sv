@@ -85,6 +85,8 @@ module lnt_tb;
     output int unsigned bresp
   );
   import "DPI-C" function int unsigned lnt_tb_errors();
+  import "DPI-C" function bit lnt_tb_hold_integrations();
+  import "DPI-C" function bit lnt_tb_hold_symbols();
   import "DPI-C" function void lnt_tb_report(input string message);
   import "DPI-C" function int unsigned lnt_tb_finish();
 
@@ -426,6 +428,45 @@ module lnt_tb;
           $error("lnt_tb: test %s failed", test_name);
         end
         $finish;
+      end
+    end
+  end
+
+  // Loss-path hooks. While the host asks for it, both valid and ready of
+  // lnt_dump's integration or symbol output are forced low, so neither side
+  // sees a handshake and lnt_dump backs up as behind a stalled consumer. A
+  // hold starts only between offers, because lnt_disc reads an offered record
+  // over several cycles. lnt_dump's checker expects its queue head to be
+  // offered to lnt_disc, so that one property is off during that hold.
+  bit integrations_held;
+  bit symbols_held;
+
+  initial begin
+    integrations_held = 1'b0;
+    symbols_held = 1'b0;
+  end
+
+  always @(negedge clk_core) begin
+    if (started && rst_core_n === 1'b1) begin
+      if (!integrations_held && lnt_tb_hold_integrations() && dut.integrations.valid !== 1'b1) begin
+        $assertoff(0, dut.u_dump.u_dump_chk.a_fork_offered);
+        force dut.integrations.valid = 1'b0;
+        force dut.integrations.ready = 1'b0;
+        integrations_held <= 1'b1;
+      end else if (integrations_held && !lnt_tb_hold_integrations()) begin
+        release dut.integrations.valid;
+        release dut.integrations.ready;
+        $asserton(0, dut.u_dump.u_dump_chk.a_fork_offered);
+        integrations_held <= 1'b0;
+      end
+      if (!symbols_held && lnt_tb_hold_symbols() && dut.symbols.valid !== 1'b1) begin
+        force dut.symbols.valid = 1'b0;
+        force dut.symbols.ready = 1'b0;
+        symbols_held <= 1'b1;
+      end else if (symbols_held && !lnt_tb_hold_symbols()) begin
+        release dut.symbols.valid;
+        release dut.symbols.ready;
+        symbols_held <= 1'b0;
       end
     end
   end

@@ -62,16 +62,28 @@ void AxiMemory::violation(uint64_t cycle, const char *format, ...) {
   error("AXI4 master, cycle %" PRIu64 ": %s", cycle, text);
 }
 
-bool AxiMemory::stalled(const StallConfig &config, Stall &state) {
+bool AxiMemory::stall_step(const StallConfig &config, Stall &state) {
   if (state.left > 0) {
     --state.left;
+    if (state.left == 0) state.quiet = config.min_gap;
     return true;
   }
-  if (config.mean_gap != 0 && config.max_span != 0 && rng_.below(config.mean_gap) == 0) {
+  if (state.quiet > 0) {
+    --state.quiet;
+  } else if (config.mean_gap != 0 && config.max_span != 0 && rng_.below(config.mean_gap) == 0) {
     state.left = unsigned(rng_.below(config.max_span));
+    if (state.left == 0) state.quiet = config.min_gap;
+    ++state.stats.spans;
     return true;
   }
   return config.drop_percent != 0 && rng_.below(100) < config.drop_percent;
+}
+
+bool AxiMemory::stalled(const StallConfig &config, Stall &state) {
+  const bool stall = stall_step(config, state);
+  state.run = stall ? state.run + 1 : 0;
+  if (state.run > state.stats.longest) state.stats.longest = state.run;
+  return stall;
 }
 
 // The interconnect is reset with the core, so whatever was in flight is gone

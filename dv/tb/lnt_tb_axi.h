@@ -64,12 +64,20 @@ struct AxiBurst {
   std::vector<uint64_t> data;
 };
 
-// Random stalls of one ready or valid: a span of up to max_span cycles
-// starts with probability 1/mean_gap in each cycle that is not stalled.
+// Random stalls of one ready or valid: a span of 1 to max_span cycles
+// starts with probability 1/mean_gap in each cycle that is not stalled, and
+// not within min_gap cycles of the end of the previous span.
 struct StallConfig {
   unsigned mean_gap = 0;  // 0 never stalls
   unsigned max_span = 0;
   unsigned drop_percent = 0;  // single cycles held low outside spans
+  unsigned min_gap = 0;
+};
+
+// Spans started and the longest run of stalled cycles, per channel
+struct StallStats {
+  uint64_t spans = 0;
+  uint64_t longest = 0;
 };
 
 class AxiMemory {
@@ -105,6 +113,9 @@ class AxiMemory {
   uint64_t outstanding() const;
   unsigned max_outstanding(unsigned ring) const { return max_outstanding_[ring]; }
   uint64_t stalled_cycles() const { return stalled_cycles_; }
+  const StallStats &aw_stats() const { return aw_state_.stats; }
+  const StallStats &w_stats() const { return w_state_.stats; }
+  const StallStats &b_stats() const { return b_state_.stats; }
   unsigned violations() const { return violations_; }
   uint64_t abandoned() const { return abandoned_; }
   std::function<void(const AxiBurst &)> on_response;
@@ -117,9 +128,13 @@ class AxiMemory {
   };
   struct Stall {
     unsigned left = 0;
+    unsigned quiet = 0;
+    uint64_t run = 0;
+    StallStats stats;
   };
   void violation(uint64_t cycle, const char *format, ...) __attribute__((format(printf, 3, 4)));
   bool stalled(const StallConfig &config, Stall &state);
+  bool stall_step(const StallConfig &config, Stall &state);
   void accept_address(const AxiPins &pins, uint64_t cycle);
   void accept_data(const AxiPins &pins, uint64_t cycle);
   void complete(AxiBurst &burst, uint64_t cycle);

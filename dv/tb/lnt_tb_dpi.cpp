@@ -105,6 +105,10 @@ int lnt_tb_core_edge(unsigned long long now, svBit awready, svBit wready, svBit 
 
 unsigned lnt_tb_errors() { return lnt_tb::error_count(); }
 
+svBit lnt_tb_hold_integrations() { return bench != nullptr && bench->hold_integrations ? 1 : 0; }
+
+svBit lnt_tb_hold_symbols() { return bench != nullptr && bench->hold_symbols ? 1 : 0; }
+
 void lnt_tb_report(const char *message) { lnt_tb::error("%s", message); }
 
 unsigned lnt_tb_finish() {

@@ -241,6 +241,7 @@ void Replay::commit_next(unsigned channel) {
 }
 
 void Replay::collect() {
+  if (on_outputs) on_outputs(model_);
   for (const lnt::Integration &intg : model_.integrations()) {
     Channel &ch = channels_[intg.channel];
     if (!ch.tracked || other_run(ch, intg.gen)) continue;
@@ -905,7 +906,7 @@ void LoopHarness::dispatch(const RingRecord &record) {
       error("%s: mode or tag differs from CH_MODE %u and CH_TAG %u",
             lnt::describe(meas_record).c_str(), setup.mode, setup.tag);
     }
-    if (meas_record.gap) {
+    if (meas_record.gap && !gap_allowed) {
       error("%s: GAP set, but no sample was lost", lnt::describe(meas_record).c_str());
     }
     if (meas_record.comb_valid && meas_record.state != 6) {
@@ -916,6 +917,9 @@ void LoopHarness::dispatch(const RingRecord &record) {
     }
     meas[c].push_back(meas_record);
     replay.meas_record(meas_record);
+  } else if ((header.type == lnt::kRecordDump || header.type == lnt::kRecordSymbol) &&
+             own_dump_records) {
+    return;
   } else if (header.type == lnt::kRecordDump) {
     lnt::DumpRecord dump_record;
     if (!lnt::parse_record(record.words, dump_record, why)) {
@@ -944,9 +948,10 @@ void LoopHarness::clear_irq(uint32_t bits) {
   tb.write(LNT_IRQ_STATUS, bits);
 }
 
-void LoopHarness::after_core_reset() {
+void LoopHarness::after_core_reset(const std::function<void()> &at_release) {
   tb.wait_until([&] { return tb.core_in_reset; }, 100, "the core reset");
   tb.wait_until([&] { return !tb.core_in_reset; }, 2000, "the core reset to end");
+  if (at_release) at_release();
   replay = Replay();
   received.clear();
   for (auto &list : meas) list.clear();

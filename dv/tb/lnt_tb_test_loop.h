@@ -144,6 +144,9 @@ class Replay {
   }
   unsigned errors() const { return errors_; }
 
+  // Sees the model's outputs after each sample, before the replay takes them
+  std::function<void(lnt::Track &)> on_outputs;
+
  private:
   struct Action {
     uint64_t index;
@@ -262,8 +265,15 @@ class LoopHarness {
   bool manual = false;
   // Clears IRQ status bits of events the bench's register model does not see
   void clear_irq(uint32_t bits);
-  // A core reset ends every run and restarts the sample index
-  void after_core_reset();
+  // A core reset ends every run and restarts the sample index. at_release
+  // runs in the first cycle after the release, before the harness catches up.
+  void after_core_reset(const std::function<void()> &at_release = nullptr);
+  // Measurement records may carry GAP, and the test checks the flag itself
+  bool gap_allowed = false;
+
+  // Dump and symbol records go to on_record only, for a test that matches
+  // them itself
+  bool own_dump_records = false;
 
   // Records as they left the rings
   std::vector<RingRecord> received;
