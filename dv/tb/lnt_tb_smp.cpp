@@ -155,7 +155,7 @@ void SampleSide::edge(uint64_t now, bool time_mark_seen, uint8_t &next_i, uint8_
     if (epoch_high_left_ == 0) level = false;
   } else if (!quiet && edge_count_ >= epoch_next_rise_) {
     level = true;
-    epoch_high_left_ = 1 + unsigned(rng_.below(4));
+    epoch_high_left_ = 2 + unsigned(rng_.below(3));
     const unsigned spread = source_.epoch_spacing_max - source_.epoch_spacing_min + 1;
     epoch_next_rise_ = edge_count_ + epoch_high_left_ + source_.epoch_spacing_min +
                        rng_.below(spread);
