@@ -24,7 +24,10 @@ plan.
        in the slot's cycle, and the banks are copied to the lnt_meas RAM
        afterwards. An epoch during the copy is counted as an overrun.
      - epoch_coincide (latched state of all 24 channels against the model
-       for the epoch sample). The copy into lnt_meas is not built yet.
+       for the epoch sample), full_load (the measurement records of all 24
+       channels, copied through lnt_meas, bit-exact for every epoch of the
+       run), meas_overrun (epochs during the latch and copy ignored and
+       counted as MEAS_OVERRUN)
    * - R2. Shadow words applied at the next epoch instead of the next dump.
        With N = 5 the update from the integration ending at epoch 25 took
        effect at epoch 26, and a code slew there split the next integration's
@@ -113,9 +116,9 @@ plan.
        a slew, and the specification gives an epoch budget per state.
      - pullin_unit (50 seeded trials at 40 dB-Hz from 500 Hz and half a
        tick, misses printed, with the frequency-pull phase and two code
-       corrections) fails and is a known issue: 44 of 50 declare PLL lock
-       within 400 epochs. make target4 (200 trials per mode): 183 of 200 in
-       mode 3 and 57 of 200 reach COHERENT in mode 5, against 95%. loop_unit
+       corrections) fails and is a known issue: 41 of 50 declare PLL lock
+       within 400 epochs. make target4 (200 trials per mode): 173 of 200 in
+       mode 3 and 58 of 200 reach COHERENT in mode 5, against 95%. loop_unit
        runs pull-in trials at 60 dB-Hz, 50 of 50 lock
    * - R10. A phase moved anywhere at the epoch sample needs up to 6 reads per
        channel within the next round, and two channels starting together need
@@ -124,7 +127,10 @@ plan.
      - Covered by the fixes of R3 (slews are rate offsets) and R5 (a start
        fills its buffers before the start sample).
      - start_all_engine (all eight slots of one engine start together, chip
-       underruns read zero)
+       underruns read zero), host_wait (all 24 channels on one context
+       restarted at once, chip underruns zero and every host SRAM access
+       within its limit), full_load (24 channels started 37 samples apart,
+       CHIP_UNDERRUN zero)
    * - R11. N = 8 after bit sync gives integrations that straddle the 20 ms
        B1I bit edge and cancel on a bit flip.
      - Minor
@@ -136,7 +142,9 @@ plan.
        between the writes, ran a new carrier word with the old code word.
      - Minor
      - A commit write makes the pending set, and nothing applies before it.
-     - torn_update
+     - torn_update (a five-field host update whose writes straddle a dump, or
+       whose commit meets it, applies whole or not at all, dumps bit-exact to
+       the model)
    * - R13. With c = 0.2 T_s and s = 0.9 T_s, round(-0.7) = -1 gives a
        combined delay of -0.1 T_s at the start of the frame.
      - Minor
@@ -165,7 +173,8 @@ plan.
        fewer than the 63 PRNs.
      - Minor
      - A secondary-code SRAM of 4,096 x 32 in two macros.
-     - Not built yet. Planned: sec_ram_full
+     - sec_ram_full (63 pilot secondary codes loaded, the last ending on the
+       last word, and channels tracking bit-exact on entries 62 and 27)
    * - R17. The text called the BPSK(2) peak four times wider than the BOC(1,1)
        main peak. It is 1.5 times wider.
      - Minor
@@ -191,8 +200,11 @@ plan.
      - Record formats fixed in the specification and a 1,024-entry record
        FIFO.
      - loop_stall (make test-long: 24 channels with AXI stalls of up to 800
-       cycles, no record lost). Planned: full_load (target 1 run with stalls
-       of up to 800 cycles)
+       cycles, no record lost), full_load (make full-load: all 24 channels
+       dumping in the same rounds, AXI stalls of up to 800 cycles,
+       RECFIFO_OVERFLOW and every other loss counter zero). The FIFO's peak
+       occupancy is not visible at the ports, so the margin itself is not
+       measured
    * - R21. Grid quantization plus search aging gave a handoff error of about
        0.71 tick, beyond the envelope that pull-in is designed for.
      - Minor

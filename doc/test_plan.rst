@@ -246,9 +246,29 @@ These tests exist and are listed in the testbench's test list.
    * - random_init
      - A short sample-path run started from random initial state in every
        register of the design
+   * - regs_map
+     - Every register of the code memory, integrate-and-dump, discriminator,
+       loop filter, sequencer, measurement, acquisition, DMA and NCO windows
+       against a table typed from the specification: reset values, writable
+       and ignored bits, read-only, write-only and write-one-to-clear
+       registers, refused values with SLVERR and the REG_REFUSED count, the
+       unmapped words around every register, and partial strobes and
+       unaligned addresses in each window. Also the refusals that depend on
+       other registers: ring base and size while EN is set, RPTR against
+       SIZE, the slew limit after a LOOP_F_TICK change, the GO refusals,
+       commands, and pushes at the DOPP_STEP limit and the host limit
+   * - irq_sources
+     - Each interrupt status bit raised by its own event at the top level:
+       the bit stays clear until the event, the pin rises only with the
+       enable, IRQ_PENDING follows, a write of one clears the bit and drops
+       the pin, and the level stays while another enabled bit is set.
+       ACQ_DONE is checked by acq_host. FIFO_OVERFLOW, CHIP_UNDERRUN,
+       PSUM_OVERFLOW, DUMPQ_OVERFLOW and LATE_UPDATE have no event this test
+       can cause and must stay at zero
 
-reset_core_dma repeats the core reset with DMA bursts in flight. Running
-reset_smp and reset_core with channels tracking is planned.
+reset_core_dma repeats the core reset with DMA bursts in flight, and
+reset_smp_tracking and reset_core_tracking repeat both resets with channels
+tracking.
 
 Correlator path
 ---------------
@@ -331,9 +351,42 @@ not been run since.
        resumes
    * - dma_ring_full
      - A ring the host does not drain drops whole records and counts them
+   * - full_load
+     - Targets 1 and 2 with the worst record burst of review case R20 (long,
+       make full-load; see Targets)
+   * - psum_loss
+     - The testbench holds lnt_dump's integration output for 3.5 ms: exactly
+       the integrations closed beyond the 32-entry queue are dropped and
+       counted in DUMPQ_OVERFLOW. Then it holds the symbol output for 12 ms:
+       PSUM_OVERFLOW equals the partial sums missing from the records, LOST
+       is set exactly where one is missing, each run-on record's sums, words,
+       slew and steps match the model, and every other record is bit-exact
+       (long, kills mutant M015)
    * - reset_core_dma
      - A core reset with bursts in flight, no AXI valid during reset, the
        block works after it
+   * - reset_smp_tracking
+     - Two sample resets (long and one edge) while four channels track with
+       dump, symbol and measurement records: SMP_READY low through reset and
+       flush, an ARM in the first core cycle after release refused, the
+       capture at the release edge flushed, SAMPLE_GAP once per reset, GAP in
+       the measurement records until cleared, the time mark disarmed, and
+       every record bit-exact to the replay
+   * - reset_core_tracking
+     - Two core resets (about 170 cycles and one cycle) with bursts in flight
+       under AXI stalls: AXI4-Lite readies, AW and W valid, bready and irq low
+       throughout, a write and a read driven in the release cycle and in the
+       first cycle after it complete normally, every register back to its
+       reset value, the code SRAM kept, and the channels restarted bit-exact
+   * - dma_rings
+     - Measurement, B1C data and B1I symbol, and dump records of three
+       channels on staged words, each checked bit for bit against the replay,
+       in rings that cross a 4 KB boundary and whose sizes no record length
+       divides, so records wrap and split at the ring end. After each epoch
+       the host compares WPTR, MEAS_RING_FULL, FULL and MEAS_RING_THR with a
+       model of the free space: a record that exactly fills the ring, an
+       epoch with no room and no WPTR advance, RPTR freeing part of the ring,
+       THRESH 0, and EN set again restarting at offset 0
 
 Corner cases
 ------------
@@ -371,6 +424,38 @@ These tests exist and run in make test, in the team simulator only.
        carry traffic. The old run's update is dropped and counted in
        STALE_DROP, and the first records of the new run hold its staged words
        (R5, S3)
+   * - meas_overrun
+     - Measurement epochs on 24 channels in manual operation with records
+       on, 3 to 1,100 samples after a latched one, and 1,000 samples after
+       it behind a burst of ignored ones. An epoch within 3 samples of a
+       latched one is ignored, one 1,000 samples or more after the last
+       latched epoch is latched, an ignored epoch leaves no record and counts
+       MEAS_OVERRUN instead of MEAS_EPOCHS, BUSY is clear 1,000 samples after
+       a latch, and every record's latched fields match the model (R1)
+   * - stop_cancels_request
+     - Three channels wait in REACQ behind four host searches. NCO_START STOP
+       and the STOP command cancel a pending request and return the channel
+       to IDLE with the same effect on GEN, a STOP on a stopped channel with
+       nothing pending changes nothing, a freed queue entry goes to the one
+       request left, a host STOP removes that queued request, and no
+       cancelled request returns
+   * - stale_drop
+     - Twelve restarts by GO of channels tracking eight satellites in
+       PULL_IN, from 6 samples before to 2,500 samples after the channel's
+       dump. STALE_DROP rises by 0 for a GO before the dump or in
+       mid-integration, by 1 to 6 for a GO 2 to 6 samples after it and by at
+       most 6 otherwise, and the first two dump records of each new run hold
+       its staged words
+   * - host_wait
+     - All 24 channels on one context restarted at once while the host makes
+       about 18,600 code-SRAM accesses: every access within the 64-cycle
+       limit, reads in AXI4-Lite order, and CODE_STATUS.HOST_WAITING seen set
+       while a write waits
+   * - sec_ram_full
+     - 63 pilot secondary codes, the last ending on the last word and one
+       straddling word 2048, all read back, and two B1C pilot channels on
+       entries 62 and 27 bit-exact to the model across a secondary chip edge
+       (R16)
 
 Modes in closed loop
 --------------------
@@ -432,13 +517,8 @@ Top-level tests, planned
 
    * - Test
      - Checks
-   * - full_load
-     - Targets 1 and 2 (below), and the record FIFO margin of review case R20
    * - spacing_track
      - Tracking at both ends of the B1I and B1C E-L spacing ranges (R14)
-   * - sec_ram_full
-     - 63 pilot secondary codes loaded, and a channel tracking on the last
-       one (R16)
    * - zero_doppler_loop
      - Joint mode at 0 Hz apparent B1C Doppler, closed loop through the
        correlators, with the B1C carrier started 0.06 cycle off the true phase
@@ -454,10 +534,6 @@ Top-level tests, planned
    * - reacq_all
      - All channels lose lock at once and are all reacquired, on a narrow grid
        (R15)
-   * - dma_rings
-     - Ring wrap, thresholds and bursts split at 4 KB boundaries. A full ring
-       and a write response error are checked by dma_ring_full and
-       dma_resp_err
    * - counter_race
      - A counter cleared while it increments, and an interrupt status bit set
        in the cycle of its write-one-to-clear
@@ -553,9 +629,10 @@ The cases of the earlier plan, with the bench or test that now holds each.
 Targets
 =======
 
-Targets 3 and 4 are measured on the loop bench, with model correlator outputs
-and the floating-point model on the same noise, and neither is met yet.
-Targets 1 and 2 are planned and not measured.
+Targets 1 and 2 are measured at the top level by full_load (make full-load),
+which passes. Targets 3 and 4 are measured on the loop bench, with model
+correlator outputs and the floating-point model on the same noise, and neither
+is met yet.
 
 .. list-table::
    :header-rows: 1
@@ -565,18 +642,25 @@ Targets 1 and 2 are planned and not measured.
      - Test
      - Measurement and pass rule
    * - 1
-     - full_load (planned)
-     - All 24 channels in joint mode are started from staged contexts while an
-       acquisition search runs. The run covers 20 ms of signal, and the memory
-       model stalls the AXI4 write channels for random spans of up to 800
-       cycles. At the end every loss counter (FIFO_OVERFLOW to DMA_RESP_ERR)
-       must read zero, and every expected record must be in the rings
+     - full_load (make full-load)
+     - All 24 channels in joint mode are started from handoff contexts (up to
+       30 Hz and 0.1 tick off) while a 201-bin B1C host search runs, in closed
+       loop with the sequencer held in PULL_IN. The four satellites share one
+       code-epoch phase, so all 24 channels dump in the same rounds, the worst
+       record burst (R20). The run covers 22 epochs of signal, and the memory
+       model stalls AW, W and B for random spans of 1 to 800 cycles. At the
+       end every loss counter (FIFO_OVERFLOW to DMA_RESP_ERR) must read zero,
+       every channel must have exactly 22 dump records and one measurement
+       record per epoch flag in its window, and the search must still be
+       running. Measured: 528
+       dump and 504 measurement records, every counter zero, about 4,700
+       stall spans per channel, peak 800 cycles
    * - 2
-     - full_load (planned)
+     - full_load (make full-load)
      - The same run with full dump records enabled. The records carry the NCO
        words in force, so the model replays the NCO and correlator arithmetic
-       from the same samples. Every dump and every latched NCO phase must
-       match bit for bit
+       from the same samples. Every dump and every latched NCO phase matches
+       bit for bit
    * - 3
      - target3_unit (make target3), carrier_study (make carrier-study)
      - Range jitter is the standard deviation of the combined delay error over
@@ -585,8 +669,8 @@ Targets 1 and 2 are planned and not measured.
        the nine points it must be within 10% of the floating-point model's,
        run with the same noise draws. For the chip choice, 10,000 epochs at
        45 dB-Hz and 1 ms integration are run in COHERENT, and at most 10 may
-       have a combined delay error of T_s/2 or more. Measured: RMS ratio 0.98
-       to 1.01 at 40 and 50 dB-Hz for all three lengths and at 30 dB-Hz for
+       have a combined delay error of T_s/2 or more. Measured: RMS ratio 0.997
+       to 1.017 at 40 and 50 dB-Hz for all three lengths and at 30 dB-Hz for
        5 and 20 ms. At 30 dB-Hz and 1 ms the channel and the floating-point
        model both slip a subcarrier chip, so that row is not met. The right
        chip in 10,000 of 10,000 epochs. At 0 Hz apparent B1C Doppler the
@@ -599,9 +683,9 @@ Targets 1 and 2 are planned and not measured.
        when the channel reaches COHERENT within 400 epochs of its start. At
        least 190 must pass, and each miss is printed with its seed, its
        handoff errors and the state it reached. The bench also runs the
-       trials in mode 3, where PLL lock declared counts. Measured: 57 of 200
-       in mode 5 and 183 of 200 in mode 3 (the floating-point model 55 and
-       182), and 44 of 50 in pullin_unit (mode 3)
+       trials in mode 3, where PLL lock declared counts. Measured: 58 of 200
+       in mode 5 and 173 of 200 in mode 3 (the floating-point model 57 and
+       175), and 41 of 50 in pullin_unit (mode 3)
 
 
 Invariants and corner cases
@@ -618,18 +702,17 @@ Invariants and corner cases
      - Formal proof of the slot scheduler, the same property as SVA in the
        lnt_nco checker, and bit-exact dumps in corr_all_modes and full_load.
        At the sample path, smp_drift checks in-order delivery of every sample
-     - SVA, smp_drift and corr_all_modes exist. The proof is not run, and
-       full_load is planned
+     - SVA, smp_drift, corr_all_modes and full_load exist. The proof is not
+       run
    * - NCO phases never jump outside a dump boundary
      - SVA in the lnt_nco checker (each phase advances by its frequency word
        except at the slot's dump sample), slew, and the latched phases of
        epoch_coincide and full_load
-     - SVA, slew and epoch_coincide exist. full_load is planned
+     - SVA, slew, epoch_coincide and full_load exist
    * - The combined delay is always within T_s/2 of the code delay
      - SVA in the lnt_meas checker, comb_delay_corners, the measurement
        records of the closed-loop tests, and those of full_load
-     - SVA, comb_delay_corners and the closed-loop tests exist. full_load is
-       planned
+     - SVA, comb_delay_corners, the closed-loop tests and full_load exist
    * - A code epoch, a dump and the measurement epoch fall in one sample
      - epoch_coincide
      - Exists
