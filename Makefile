@@ -11,6 +11,12 @@ TEST_TIMEOUT ?= 600
 PYTHON ?= python3 -B
 CXX := g++
 
+# Every target runs on JOBS cores unless -j is given, so that one call such
+# as the one in .ci/run schedules all of its jobs in one graph.
+ifeq ($(filter -j%,$(MAKEFLAGS)),)
+MAKEFLAGS += -j$(JOBS)
+endif
+
 TOP := lnt_top
 TB_TOP := lnt_tb
 RTL_F := rtl/lnt.f
@@ -55,6 +61,12 @@ MUTANT_UNITS := lnt_smp_in lnt_regs lnt_code_mem lnt_nco lnt_corr lnt_dump lnt_d
   lnt_meas lnt_dma lnt_acq
 MUTANT_TIMEOUT ?= 300
 
+# M015 sits on the partial-sum loss path, which only psum_loss reaches, about
+# 11 million core cycles with the first loss some 6 million cycles in. Its
+# mutant run and the run of psum_loss on the unchanged RTL get that long.
+$(BUILD)/mutants/M015.outcome: MUTANT_TIMEOUT = 2400
+$(BUILD)/test/sim/psum_loss.result: TEST_TIMEOUT = 2400
+
 VERILATOR := verilator
 SLANG := slang
 
@@ -67,7 +79,8 @@ C_INCLUDE := include dv/model dv/tb
 CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -ffp-contract=off -fPIC
 
 # The simulator loads the C++ side as one shared library, built once for all
-# tests. The mutant runs point DPI_BUILD at a library built beforehand.
+# tests. The mutant runs point DPI_BUILD at the library of the unchanged tree,
+# which is then used as it is.
 DPI_BUILD ?= $(BUILD)/dpi
 DPI_OBJ = $(patsubst %.cpp,$(DPI_BUILD)/%.o,$(MODEL_SRC) $(TB_CPP))
 DPI_LIB = $(DPI_BUILD)/liblnt_tb.so
@@ -79,13 +92,18 @@ TIMESCALE := 1ps/1ps
 SIM_ARGS = $(SIM_RTL) $(call sim_dpi_lib,$(DPI_LIB)) $(call sim_timescale,$(TIMESCALE))
 RANDOM_INIT_ARGS = $(call sim_random_init,$(RANDOM_INIT_SEED),$(TOP))
 
-# Verilator simulation build
+# Verilator simulation builds. Verilator writes the C++ and its makefile, and
+# the C++ is compiled by a sub-make, so that its jobs count against JOBS.
 VL_DIR := $(BUILD)/verilator
 VL_BIN := $(VL_DIR)/V$(TB_TOP)
 VL_CFLAGS := -std=c++17 -O1 -ffp-contract=off $(addprefix -I,$(abspath $(C_INCLUDE)))
-VL_FLAGS := --binary --timing --assert --x-initial unique --timescale $(TIMESCALE) \
-  -Wno-fatal -j $(JOBS) --top-module $(TB_TOP) -Mdir $(VL_DIR) -CFLAGS "$(VL_CFLAGS)" \
-  lint/verilator.vlt
+VL_COMMON := --main --exe --timing --assert --x-initial unique --timescale $(TIMESCALE) \
+  -Wno-fatal -CFLAGS "$(VL_CFLAGS)" lint/verilator.vlt
+VL_FLAGS := $(VL_COMMON) --top-module $(TB_TOP) -Mdir $(VL_DIR)
+
+# Verilator's C++ in DIR to the binary of TOP
+#   $(call vl_compile,DIR,TOP)
+vl_compile = $(MAKE) --no-print-directory -C $(1) -f V$(2).mk
 
 # Per-run results, one line each
 TEST_RESULTS = $(if $(MODEL_TESTS),$(MODEL_TESTS:dv/model/%.cpp=$(BUILD)/test/model/%.result),\
@@ -114,7 +132,7 @@ outcome = ok=0; \
   elif [ $$rc != 0 ]; then why="(exit $$rc, see $(1))"; \
   else ok=1; fi
 
-.PHONY: all lint lint-rtl lint-sim test test-full test-long synth ram-views target3 target4 carrier-study test-results elab mutants mutants-draw mutants-prove \
+.PHONY: all lint lint-rtl lint-sim test test-full test-long synth ram-views target3 target4 full-load carrier-study test-results elab mutants mutants-draw mutants-prove \
   dpi-lib model-tests sim-elab unit-elab sim-one tool-names tool-versions clean FORCE
 
 all: lint test elab
@@ -143,6 +161,16 @@ target3 target4:
 	@$(MAKE) --no-print-directory TEST_TIMEOUT=$(TARGET_TIMEOUT) $(BUILD)/test/unit-verilator/$@_unit.result
 	@cat $(BUILD)/test/unit-verilator/$@_unit.result
 	@grep -q '^PASS' $(BUILD)/test/unit-verilator/$@_unit.result
+
+# Requirement targets 1 and 2 at the top level, in both simulators, outside CI:
+# about 9 million core cycles each
+FULL_LOAD_RESULTS = $(BUILD)/test/sim/full_load.result $(BUILD)/test/verilator/full_load.result
+
+full-load:
+	@$(MAKE) --no-print-directory TEST_TIMEOUT=$(LONG_TEST_TIMEOUT) $(FULL_LOAD_RESULTS)
+	@cat $(FULL_LOAD_RESULTS)
+	@grep -h 'full_load summary' $(FULL_LOAD_RESULTS:.result=.log)
+	@! grep -qv '^PASS' $(FULL_LOAD_RESULTS)
 
 # Carrier table study: parked-carrier bias of each candidate table and dither,
 # and the 0 Hz rows of target 3 (long, outside CI)
@@ -184,9 +212,8 @@ ram-views:
 
 # Tests
 
-test:
-	@rm -rf $(BUILD)/test
-	@$(MAKE) --no-print-directory -j $(JOBS) test-results
+# Every result is remade on each call, so the old ones need no removal
+test: test-results
 	@echo
 	@cat $(TEST_RESULTS)
 	@awk '$$1 == "PASS" { p++ } $$1 == "FAIL" { f++ } $$1 == "KNOWN" { k++ } \
@@ -209,8 +236,18 @@ test-long:
 	  END { if (k) print k " known"; print p + 0 " passed, " f + 0 " failed"; exit (f > 0) }' \
 	  $(LONG_RESULTS)
 
-# The Verilator build is the longest step, so it is started first.
-test-results: $(VL_DIR)/build.ok $(UNIT_TESTS:%=$(BUILD)/unit/%/verilator/build.ok) $(TEST_RESULTS)
+# Make starts jobs in the order of the prerequisites, so the longest go first:
+# the C++ library that every simulator run waits for, the top-level Verilator
+# build, the long unit bench, and the simulator runs of the long tests.
+LONG_FIRST = $(DPI_BUILD)/dpi-lib.ok $(VL_DIR)/build.ok \
+  $(UNIT_ONE_SIM:%=$(BUILD)/unit/%/verilator/build.ok) $(UNIT_ONE_SIM:%=$(BUILD)/test/unit-verilator/%.result) \
+  $(filter $(ONE_SIM_TESTS:%=$(BUILD)/test/sim/%.result),$(TEST_RESULTS))
+
+test-results: $(LONG_FIRST) $(UNIT_TESTS:%=$(BUILD)/unit/%/verilator/build.ok) $(TEST_RESULTS)
+
+# The short benches' Verilator builds wait for the C++ library, so that the
+# simulator runs, which wait for it too, start ahead of them
+$(patsubst %,$(BUILD)/unit/%/verilator/build.ok,$(filter-out $(UNIT_ONE_SIM),$(UNIT_TESTS))): | $(DPI_BUILD)/dpi-lib.ok
 
 $(BUILD)/test/list.result:
 	@mkdir -p $(@D)
@@ -241,11 +278,15 @@ model-tests: $(MODEL_TEST_BINS)
 # A failed build is not a make error here, so that every test still reports.
 # The stamp stays in place while the build is good, because mutant runs read
 # it in parallel.
-$(DPI_BUILD)/%.ok: FORCE
+$(BUILD)/dpi/%.ok: FORCE
 	@mkdir -p $(DPI_BUILD)
 	@echo "c++: $*"
 	@if $(MAKE) --no-print-directory $* > $(DPI_BUILD)/$*.log 2>&1; \
 	  then touch $@; else rm -f $@; fi
+
+# The self-tests link objects of the library, so they are built after it
+# rather than beside it, which would compile those objects twice at once
+$(BUILD)/dpi/model-tests.ok: | $(BUILD)/dpi/dpi-lib.ok
 
 $(BUILD)/test/model/%.result: $(DPI_BUILD)/model-tests.ok
 	@mkdir -p $(@D)
@@ -277,8 +318,9 @@ $(BUILD)/test/sim/%.result: $(DPI_BUILD)/dpi-lib.ok FORCE
 $(VL_DIR)/build.ok: FORCE
 	@mkdir -p $(VL_DIR)
 	@echo "verilator: build"
-	@if $(VERILATOR) $(VL_FLAGS) $(SIM_RTL) $(abspath $(MODEL_SRC) $(TB_CPP)) \
-	    > $(VL_DIR)/build.log 2>&1; then touch $@; else rm -f $@; fi
+	@if { $(VERILATOR) $(VL_FLAGS) $(SIM_RTL) $(abspath $(MODEL_SRC) $(TB_CPP)) && \
+	    $(call vl_compile,$(VL_DIR),$(TB_TOP)); } > $(VL_DIR)/build.log 2>&1; \
+	  then touch $@; else rm -f $@; fi
 
 # Verilator prints "Verilog $finish" when the testbench calls it, and
 # nothing of the kind when the run merely runs out of events.
@@ -299,6 +341,10 @@ $(BUILD)/test/verilator/%.result: $(VL_DIR)/build.ok
 
 # Unit testbenches, in both simulators
 
+# The mutant runs point UNIT_LIB_BUILD at the libraries of the unchanged tree,
+# which are then used as they are
+UNIT_LIB_BUILD ?= $(BUILD)/unit
+
 unit_dir = dv/unit/$(patsubst %_unit,%,$(1))
 unit_top = lnt_$(patsubst %_unit,%,$(1))_tb
 unit_cpp = $(abspath $(wildcard $(or $(UNIT_CPP_DIR_$(1)),$(call unit_dir,$(1)))/*.cpp) \
@@ -311,14 +357,14 @@ $(BUILD)/unit/%/lib.ok: FORCE
 	    $(call unit_cpp,$*) -o $(@D)/lib$*.so > $(@D)/lib.log 2>&1; \
 	  then touch $@; else rm -f $@; fi
 
-$(BUILD)/test/unit-sim/%_unit.result: $(BUILD)/unit/%_unit/lib.ok
+$(BUILD)/test/unit-sim/%_unit.result: $(UNIT_LIB_BUILD)/%_unit/lib.ok
 	@mkdir -p $(@D)
 	@rm -f $(@:.result=.status)
 	@echo "simulator: $*_unit"
-	@rc=0; ok=0; why="(build error, see $(BUILD)/unit/$*_unit/lib.log)"; \
+	@rc=0; ok=0; why="(build error, see $(UNIT_LIB_BUILD)/$*_unit/lib.log)"; \
 	if [ -f $< ]; then \
 	  timeout $(TEST_TIMEOUT) \
-	    $(call sim_run,-f $(call unit_dir,$*_unit)/$*.f $(call sim_dpi_lib,$(BUILD)/unit/$*_unit/lib$*_unit.so) \
+	    $(call sim_run,-f $(call unit_dir,$*_unit)/$*.f $(call sim_dpi_lib,$(UNIT_LIB_BUILD)/$*_unit/lib$*_unit.so) \
 	    $(call sim_timescale,$(TIMESCALE)),$(call unit_top,$*_unit),$(SEED),$(@:.result=.status),+seed=$(SEED)) \
 	    > $(@:.result=.log) 2>&1 || rc=$$?; \
 	  $(call outcome,$(@:.result=.log)); \
@@ -331,10 +377,10 @@ $(BUILD)/test/unit-sim/%_unit.result: $(BUILD)/unit/%_unit/lib.ok
 $(BUILD)/unit/%/verilator/build.ok: FORCE
 	@mkdir -p $(@D)
 	@echo "verilator: build $*"
-	@if $(VERILATOR) --binary --timing --assert --x-initial unique --timescale $(TIMESCALE) \
-	    -Wno-fatal -j $(JOBS) --top-module $(call unit_top,$*) -Mdir $(@D) \
-	    -CFLAGS "$(VL_CFLAGS)" lint/verilator.vlt -f $(call unit_dir,$*)/$(patsubst %_unit,%,$*).f \
-	    $(call unit_cpp,$*) > $(@D)/build.log 2>&1; then touch $@; else rm -f $@; fi
+	@if { $(VERILATOR) $(VL_COMMON) --top-module $(call unit_top,$*) -Mdir $(@D) \
+	    -f $(call unit_dir,$*)/$(patsubst %_unit,%,$*).f $(call unit_cpp,$*) && \
+	    $(call vl_compile,$(@D),$(call unit_top,$*)); } > $(@D)/build.log 2>&1; \
+	  then touch $@; else rm -f $@; fi
 
 $(BUILD)/test/unit-verilator/%_unit.result: $(BUILD)/unit/%_unit/verilator/build.ok
 	@mkdir -p $(@D)
@@ -366,9 +412,28 @@ elab:
 
 # Mutants
 
-mutants:
-	$(PYTHON) dv/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $(JOBS) \
-	  --timeout $(MUTANT_TIMEOUT) --build $(BUILD)/mutants
+# One job for each row of the active units, beside the run of its test on the
+# unchanged RTL in the same call. The report counts a row only if that run
+# passed. A row waits only for the C++ library it loads, so that make starts
+# it as early as it can.
+MUTANT_DIR := $(BUILD)/mutants
+MUTANT_ROWS := $(shell $(PYTHON) dv/mutants/run.py rows --units "$(MUTANT_UNITS)")
+mutant_id = $(word 1,$(subst :, ,$(1)))
+mutant_test = $(word 2,$(subst :, ,$(1)))
+mutant_result = $(BUILD)/test/$(if $(filter %_unit,$(1)),unit-sim,sim)/$(1).result
+mutant_library = $(if $(filter %_unit,$(1)),$(UNIT_LIB_BUILD)/$(1)/lib.ok,$(DPI_BUILD)/dpi-lib.ok)
+
+$(foreach row,$(MUTANT_ROWS),$(eval \
+  $(MUTANT_DIR)/$(call mutant_id,$(row)).outcome: $(call mutant_library,$(call mutant_test,$(row)))))
+
+mutants: $(foreach row,$(MUTANT_ROWS),$(MUTANT_DIR)/$(call mutant_id,$(row)).outcome \
+  $(call mutant_result,$(call mutant_test,$(row))))
+	@$(PYTHON) dv/mutants/run.py report --units "$(MUTANT_UNITS)" --build $(MUTANT_DIR) \
+	  --results $(BUILD)/test
+
+$(MUTANT_DIR)/%.outcome: FORCE
+	@$(PYTHON) dv/mutants/run.py row $* --build $(MUTANT_DIR) --library $(DPI_BUILD) \
+	  --unit-libraries $(UNIT_LIB_BUILD) --timeout $(MUTANT_TIMEOUT)
 
 mutants-draw:
 	$(PYTHON) dv/mutants/draw.py --units "$(MUTANT_UNITS)" --build $(BUILD)/mutants-draw

@@ -7,7 +7,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 COLUMNS = ["id", "unit", "file", "line", "kind", "fault", "test", "old", "new", "waiver"]
-MAX_WAIVERS = 3
+MAX_WAIVERS = 2
 
 HEADER = """\
 # Mutant table of the Lenticular-GNSS RTL
