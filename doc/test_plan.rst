@@ -826,7 +826,7 @@ is gone, and later draws only add rows.
 A mutant is killed when its test fails with an $error, a failed assertion or
 the watchdog. A build error or a time-out is reported and is not a kill. A
 survivor gets a new test or is proved equivalent to the unchanged RTL with the
-Yosys equivalence passes (make mutants-prove), and at most three others may be
+Yosys equivalence passes (make mutants-prove), and at most two others may be
 waived, each with its reason.
 
 The 30 rows are drawn for every unit, and every unit's share runs in CI.
@@ -860,6 +860,9 @@ Runs
      - The tests marked long, in both simulators: the closed-loop runs to
        lock and the mode tests
      - Outside CI
+   * - full-load
+     - full_load, targets 1 and 2, in both simulators
+     - Outside CI
    * - target3, target4, carrier-study
      - The target 3 and 4 measurements on the loop bench, and the carrier
        study
@@ -869,7 +872,8 @@ Runs
        combinational loop, undriven or multiply driven net
      - CI, now
    * - mutants
-     - All 30 rows of the mutant table, as above
+     - All 30 rows of the mutant table, as above, each beside the run of its
+       test on the unchanged RTL in the same call
      - CI, now
    * - coverage
      - Line, branch and cover-point coverage from the Verilator build
