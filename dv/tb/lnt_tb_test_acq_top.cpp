@@ -356,18 +356,8 @@ void AcqTop::host_start(unsigned channel, const lnt::Staging &staging) {
     fail_now("testbench: start sample %" PRIu64 " too close to index %" PRIu64, staging.start,
              index());
   }
-  const uint32_t block = LNT_NCO_REG(channel, 0);
-  h.write(block + LNT_NCO_STG_B1C_PHASE, staging.b1c_phase);
-  h.write(block + LNT_NCO_STG_B1C_FREQ, staging.b1c_freq);
-  h.write(block + LNT_NCO_STG_B1I_PHASE, staging.b1i_phase);
-  h.write(block + LNT_NCO_STG_B1I_FREQ, staging.b1i_freq);
-  h.write(block + LNT_NCO_STG_CODE_FRAC, staging.code_frac);
-  h.write(block + LNT_NCO_STG_CODE_TICK, staging.code_tick);
-  h.write(block + LNT_NCO_STG_CODE_FREQ, staging.code_freq);
-  h.write(block + LNT_NCO_STG_EPOCH, staging.epoch);
-  h.write(block + LNT_NCO_STG_START_LO, uint32_t(staging.start));
-  h.write(block + LNT_NCO_STG_START_HI, uint32_t(staging.start >> 32));
-  h.write(block + LNT_NCO_START, LNT_NCO_START_GO);
+  h.write_staging(channel, staging);
+  h.write(LNT_NCO_REG(channel, LNT_NCO_START), LNT_NCO_START_GO);
 }
 
 uint32_t AcqTop::live_doppler(unsigned channel, unsigned mode) {

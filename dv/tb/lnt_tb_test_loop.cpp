@@ -727,8 +727,7 @@ void LoopHarness::configure(unsigned channel, const LoopChannel &setup) {
             [channel, config](lnt::Track &model) { model.set_config(channel, config); });
 }
 
-void LoopHarness::start(unsigned channel, const lnt::Staging &staging,
-                        const std::function<void()> &before_go) {
+void LoopHarness::write_staging(unsigned channel, const lnt::Staging &staging) {
   const uint32_t block = LNT_NCO_REG(channel, 0);
   write(block + LNT_NCO_STG_B1C_PHASE, staging.b1c_phase);
   write(block + LNT_NCO_STG_B1C_FREQ, staging.b1c_freq);
@@ -740,6 +739,12 @@ void LoopHarness::start(unsigned channel, const lnt::Staging &staging,
   write(block + LNT_NCO_STG_EPOCH, staging.epoch);
   write(block + LNT_NCO_STG_START_LO, uint32_t(staging.start));
   write(block + LNT_NCO_STG_START_HI, uint32_t(staging.start >> 32));
+}
+
+void LoopHarness::start(unsigned channel, const lnt::Staging &staging,
+                        const std::function<void()> &before_go) {
+  const uint32_t block = LNT_NCO_REG(channel, 0);
+  write_staging(channel, staging);
   if (staging.start < last_index_ + LNT_START_LEAD_SAMPLES + 64) {
     fail_now("testbench: start sample %" PRIu64 " too close to index %" PRIu64, staging.start,
              last_index_);

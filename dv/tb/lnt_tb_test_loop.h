@@ -227,6 +227,8 @@ class LoopHarness {
   void write_profile(unsigned profile, const LoopProfile &loop, double dll_gain);
   void write_sequencer(const SequencerPlan &plan);
   void configure(unsigned channel, const LoopChannel &setup);
+  // The ten staging registers of a channel, in register order
+  void write_staging(unsigned channel, const lnt::Staging &staging);
   // before_go runs after the staging writes, right before the GO write
   void start(unsigned channel, const lnt::Staging &staging,
              const std::function<void()> &before_go = nullptr);

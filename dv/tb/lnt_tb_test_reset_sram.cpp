@@ -203,19 +203,7 @@ void configure_all(LoopHarness &h) {
 // GO to all channels back to back, each from the same staged context, so all
 // prefetch buffers fill together and refill together afterwards
 void restart_all(LoopHarness &h, Bench &tb, const lnt::Staging &staging) {
-  for (unsigned c = 0; c < kLoopChannels; ++c) {
-    const uint32_t block = LNT_NCO_REG(c, 0);
-    h.write(block + LNT_NCO_STG_B1C_PHASE, staging.b1c_phase);
-    h.write(block + LNT_NCO_STG_B1C_FREQ, staging.b1c_freq);
-    h.write(block + LNT_NCO_STG_B1I_PHASE, staging.b1i_phase);
-    h.write(block + LNT_NCO_STG_B1I_FREQ, staging.b1i_freq);
-    h.write(block + LNT_NCO_STG_CODE_FRAC, staging.code_frac);
-    h.write(block + LNT_NCO_STG_CODE_TICK, staging.code_tick);
-    h.write(block + LNT_NCO_STG_CODE_FREQ, staging.code_freq);
-    h.write(block + LNT_NCO_STG_EPOCH, staging.epoch);
-    h.write(block + LNT_NCO_STG_START_LO, uint32_t(staging.start));
-    h.write(block + LNT_NCO_STG_START_HI, uint32_t(staging.start >> 32));
-  }
+  for (unsigned c = 0; c < kLoopChannels; ++c) h.write_staging(c, staging);
   if (staging.start < h.last_index() + LNT_START_LEAD_SAMPLES + 64) {
     fail_now("testbench: start sample %" PRIu64 " too close to index %" PRIu64, staging.start,
              h.last_index());
