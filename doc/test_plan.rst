@@ -494,15 +494,15 @@ the place of the mode_sweep test of the earlier plan.
        20-epoch pull-in dwell, not rerun
    * - joint_coherent
      - Mode 5 to COHERENT, with the combined delay valid in the records
-       (R6, R13). Passes; with the earlier 20-epoch dwell COHERENT came 63
-       epochs after the start and the combined delay was within 0.143 T_s of
-       the signal
+       (R6, R13). Passed at the start of this round (with the earlier 20-epoch
+       dwell COHERENT came 63 epochs after the start and the combined delay
+       was within 0.143 T_s of the signal). Fails on the final tree, a listed
+       known issue: the channel falls back from its first SC_ENABLE
    * - joint_fallback
      - Mode 5 to COHERENT, then subcarrier loss by threshold, FALLBACK with
        SC_LOSS, a retry that times out, a retry back to COHERENT and no retry
-       beyond RETRY_LIMIT.SC. Lost carrier lock in the second retry with the
-       20-epoch dwell; the rerun with 50 epochs is a listed known issue until
-       it ends
+       beyond RETRY_LIMIT.SC. Fails on the final tree, a listed known issue:
+       the channel falls back from its first SC_ENABLE, as in joint_coherent
    * - joint_b1i_loss
      - Mode 5 to COHERENT, a 35 dB drop of B1I power long enough to lose the
        subcarrier, FALLBACK and a retry back to COHERENT without code or

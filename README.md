@@ -103,7 +103,7 @@ and are reported as known issues without failing `make test`.
 | 6 model self-tests, 39 top-level tests (28 of them in the simulator only) and 7 unit testbenches (acq_unit in Verilator only): 67 passed, 0 failed, 2 known (pullin_unit in both simulators) | `make test` |
 | targets 1 and 2: full_load runs 24 joint-mode channels in closed loop (PULL_IN, 1 ms integrations) that dump in the same rounds, beside a 201-bin B1C search, with the AXI4 write channels stalled for random spans of 1 to 800 cycles (about 4,700 spans per channel, peak 800). Every loss and overflow counter reads 0, and all 528 dump records and 504 measurement records match the model bit for bit, so every correlator dump and every latched NCO phase of the run. It passes in both simulators | `make full-load` |
 | the partial-sum loss path: psum_loss holds lnt_dump's outputs from the testbench, 40 of 72 integrations are dropped at the full dump queue and 39 partial sums lost in 24 LOST records, all counted and matched to the model; it kills mutant M015 | `make test-long` (psum_loss) |
-| loop_b1c_lock (one B1C pilot channel to PLL lock, every record bit-exact) passes in the simulator; loop_stall (the same with AXI stalls of up to 800 cycles) passed before the last rounds' changes and was not rerun; joint_coherent (mode 5 from a host start to COHERENT 63 epochs after the start, combined delay valid and within 0.143 T_s of the signal), joint_b1i_legacy (mode 1 to PLL lock and NH bit sync) and joint_bpsk_bit_sync (mode 2 bit sync at a random B1I carrier phase) passed on the tree before this round's pipeline changes; joint_b1c_data_wrap and joint_bpsk_like passed with the earlier 20-epoch pull-in dwell; none of these was rerun on the final tree; joint_b1i_loss fails (known issues below); each run is 15 to 63 million core cycles, up to about 28 minutes in the simulator | `make test-long` |
+| loop_b1c_lock (one B1C pilot channel to PLL lock, every record bit-exact) passes in the simulator on the final tree; loop_stall (the same with AXI stalls of up to 800 cycles) passed before the last rounds' changes and was not rerun; joint_b1i_legacy (mode 1 to PLL lock and NH bit sync) and joint_bpsk_bit_sync (mode 2 bit sync at a random B1I carrier phase) passed at the start of this round, and joint_b1c_data_wrap and joint_bpsk_like with the earlier 20-epoch pull-in dwell, and were not rerun on the final tree; joint_coherent, joint_fallback and joint_b1i_loss fail (known issues below); each run is 15 to 63 million core cycles, up to about 28 minutes in the simulator | `make test-long` |
 | loop path: 24 records presented in the same cycle are all committed within 1,303 core cycles (the limit is 10,000); lnt_disc takes 16 cycles per record and lnt_loop 51 to 54 | `make test` (loop_unit) |
 | target 4 (at least 95% of 200 trials in coherent lock within 400 epochs from 500 Hz and half a tick at 40 dB-Hz): mode 3 173 of 200 (86.5%, median 190 epochs), mode 5 58 of 200 reach COHERENT (29.0%); the floating-point model 175 and 57. 41 of 50 in pullin_unit (mode 3) | `make target4`, `make test` (pullin_unit) |
 | target 3 (range jitter within 10% of the floating-point model): RTL to model RMS ratio 0.997 to 1.017 at 40 and 50 dB-Hz for 1, 5 and 20 ms and at 30 dB-Hz for 5 and 20 ms; at 30 dB-Hz and 1 ms both lose the subcarrier chip. The right subcarrier chip in 10,000 of 10,000 epochs at 45 dB-Hz (target 99.9%) | `make target3` |
@@ -127,9 +127,10 @@ Coverage, formal proofs and layout are not run yet.
 | Target 4 is not met: 86.5% in mode 3 and 29.0% in mode 5 against 95% (`make target4`, `pullin_unit` and `target4_unit` in `dv/known_issues.txt`) | Two loop structures have been tried. The present one (frequency-pull phase, FLL over early, prompt and late, one-epoch FLL, two code corrections) misses in mode 3 by PLLs that lock too late to hold SEQ_DWELL_PLL epochs in time. In mode 5 the PLL re-locks on P_C at PLL_LOCK, SC_LOCKED needs about 50 epochs, and the code error left by pull-in is above T_s/4 for AMBIGUITY. The floating-point model misses the same trials |
 | Target 3 is not met in two rows: at 30 dB-Hz and 1 ms the channel loses the subcarrier chip (the floating-point model too), and at 0 Hz apparent Doppler and 50 dB-Hz the carrier table's residual bias gives a ratio of 1.36 | the first needs a profile designed for 30 dB-Hz; the second about 0.0005 cycle of table bias, which no 3-bit table with a uniform dither reached |
 | The core clock misses 400 MHz by 56 ps at ideal clocks (64 endpoints), after two rounds of fixes (from 604 ps) | the remaining paths are the CORDIC iteration adders (the next direction waits for a 34-bit carry), the remainder step of the acquisition alignment and the dump FLL product assembly; synthesis variation between runs is about 100 ps, and synthesis at high effort gave 115 ps |
-| joint_b1i_loss keeps SC_LOCKED and COHERENT after a 35 dB drop of B1I power, so fallback by a real loss of B1I power is not shown; joint_fallback's rerun with the longer pull-in dwell has not ended | the subcarrier lock metric of the drop is expected near 0.24 against a 0.6 threshold; not traced yet |
+| joint_coherent and joint_fallback, which passed at the start of this round, fail on the final tree: the channel stays in SC_ENABLE for 50 epochs without SC_LOCKED holding SEQ_DWELL_SC epochs, falls back and is not in COHERENT within 130 epochs | the host's register timing moved the start sample by 76 samples, and mode 5 reaches COHERENT in only 29% of the target 4 trials, so a changed seed outcome is suspected; runs with each pipeline change undone had not ended when this was written |
+| joint_b1i_loss keeps SC_LOCKED and COHERENT after a 35 dB drop of B1I power, so fallback by a real loss of B1I power is not shown | the subcarrier lock metric of the drop is expected near 0.24 against a 0.6 threshold; not traced yet |
 | acq_reacq fails: a mode 1 channel handed off again after an outage pulls in but never declares PLL lock, its word drifting about 0.5 Hz per epoch; acq_reacq_all (all 24 channels lose lock and are reacquired) was run once with too short a pull-in dwell and has not been rerun | the same settings lock from a 204 Hz handoff in acq_acquire_lock, so the second run of a channel is suspected; not traced yet. The second takes about 116 million core cycles |
-| The long closed-loop tests (`make test-long`) were not rerun after this round's pipeline changes in lnt_disc, lnt_loop and lnt_dump | each takes up to half an hour; the loop-path benches in `make test` check the words of the changed units bit for bit |
+| Of the long closed-loop tests (`make test-long`), only loop_b1c_lock, joint_coherent and joint_fallback were rerun after this round's pipeline changes in lnt_disc, lnt_loop and lnt_dump | each takes up to half an hour; the loop-path benches in `make test` check the words of the changed units bit for bit |
 | Synthesis slack varies by about 100 ps between runs of unchanged logic | a path with under about 100 ps of slack cannot be called safe from one run |
 | The model-checking stage of `dv/mutants/prove.py` has never run on a row | M020 was proved without it; M010 and M031 stay waived by inspection because their proofs did not finish |
 | The formal proof of the slot scheduler's exactly-once delivery is not run | the property exists as SVA in the `lnt_nco` checker only |
