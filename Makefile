@@ -45,8 +45,10 @@ UNIT_ONE_SIM := acq_unit
 UNIT_SIM_TESTS = $(if $(FULL),$(UNIT_TESTS),$(filter-out $(UNIT_ONE_SIM),$(UNIT_TESTS)))
 
 # acq_unit takes about 180 s of CPU alone, and twice the usual limit under a
-# fully parallel make test
+# fully parallel make test. So do the two top-level tests of over 8 million
+# core cycles, about five minutes of CPU each.
 $(BUILD)/test/unit-verilator/acq_unit.result $(BUILD)/test/unit-sim/acq_unit.result: TEST_TIMEOUT = 1200
+$(BUILD)/test/sim/epochs_change_queued.result $(BUILD)/test/sim/restart_in_flight.result: TEST_TIMEOUT = 1200
 
 # Unit benches that also link the C++ model
 UNIT_MODEL_TESTS := loop_unit pullin_unit acq_unit target3_unit target4_unit
