@@ -127,7 +127,7 @@ Coverage, formal proofs and layout are not run yet.
 | Target 4 is not met: 86.5% in mode 3 and 29.0% in mode 5 against 95% (`make target4`, `pullin_unit` and `target4_unit` in `dv/known_issues.txt`) | Two loop structures have been tried. The present one (frequency-pull phase, FLL over early, prompt and late, one-epoch FLL, two code corrections) misses in mode 3 by PLLs that lock too late to hold SEQ_DWELL_PLL epochs in time. In mode 5 the PLL re-locks on P_C at PLL_LOCK, SC_LOCKED needs about 50 epochs, and the code error left by pull-in is above T_s/4 for AMBIGUITY. The floating-point model misses the same trials |
 | Target 3 is not met in two rows: at 30 dB-Hz and 1 ms the channel loses the subcarrier chip (the floating-point model too), and at 0 Hz apparent Doppler and 50 dB-Hz the carrier table's residual bias gives a ratio of 1.36 | the first needs a profile designed for 30 dB-Hz; the second about 0.0005 cycle of table bias, which no 3-bit table with a uniform dither reached |
 | The core clock misses 400 MHz by 56 ps at ideal clocks (64 endpoints), after two rounds of fixes (from 604 ps) | the remaining paths are the CORDIC iteration adders (the next direction waits for a 34-bit carry), the remainder step of the acquisition alignment and the dump FLL product assembly; synthesis variation between runs is about 100 ps, and synthesis at high effort gave 115 ps |
-| joint_coherent and joint_fallback, which passed at the start of this round, fail on the final tree: the channel stays in SC_ENABLE for 50 epochs without SC_LOCKED holding SEQ_DWELL_SC epochs, falls back and is not in COHERENT within 130 epochs | the host's register timing moved the start sample by 76 samples, and mode 5 reaches COHERENT in only 29% of the target 4 trials, so a changed seed outcome is suspected; runs with each pipeline change undone had not ended when this was written |
+| joint_coherent and joint_fallback, which passed at the start of this round, fail on the final tree: the channel stays in SC_ENABLE for 50 epochs without SC_LOCKED holding SEQ_DWELL_SC epochs, falls back and is not in COHERENT within 130 epochs | the tree at the start of this round still passes (COHERENT 105 epochs after the start). On the final tree PLL lock is declared 6 epochs into PLL_LOCK instead of 17, and the host's register timing also moved the start sample by 76 samples, so the stimulus differs; the cause is not found yet. Runs with each pipeline change undone did not finish |
 | joint_b1i_loss keeps SC_LOCKED and COHERENT after a 35 dB drop of B1I power, so fallback by a real loss of B1I power is not shown | the subcarrier lock metric of the drop is expected near 0.24 against a 0.6 threshold; not traced yet |
 | acq_reacq fails: a mode 1 channel handed off again after an outage pulls in but never declares PLL lock, its word drifting about 0.5 Hz per epoch; acq_reacq_all (all 24 channels lose lock and are reacquired) was run once with too short a pull-in dwell and has not been rerun | the same settings lock from a 204 Hz handoff in acq_acquire_lock, so the second run of a channel is suspected; not traced yet. The second takes about 116 million core cycles |
 | Of the long closed-loop tests (`make test-long`), only loop_b1c_lock, joint_coherent and joint_fallback were rerun after this round's pipeline changes in lnt_disc, lnt_loop and lnt_dump | each takes up to half an hour; the loop-path benches in `make test` check the words of the changed units bit for bit |
