@@ -22,6 +22,7 @@ module lnt_code_regs
 
     // Status
     input logic acq_busy,
+    output logic host_waiting,
 
     // Code SRAM access
     output logic                   code_valid,
@@ -221,6 +222,8 @@ module lnt_code_regs
   end
 
   assign sec_used   = sec_used_q;
+
+  assign host_waiting = ram_valid_q;
 
   // SRAM access and response
   assign ram_grant  = ram_code_q ? code_grant : sec_grant;

@@ -4,7 +4,7 @@
 // is taken, answer refused accesses at once, serve the global registers and the channel
 // configuration here, and forward every other window to the unit that owns it. Every refusal,
 // ours or a unit's, counts in REG_REFUSED. A code-SRAM write is answered by the code memory once
-// it holds the write, so we keep its write response back and poll CODE_STATUS until the write has
+// it holds the write, so we keep its write response back until the code memory says the write has
 // had the SRAM port. Reads run meanwhile, which is how the host can see HOST_WAITING set.
 module lnt_regs
   import lnt_pkg::*;
@@ -43,6 +43,7 @@ module lnt_regs
 
     lnt_reg_if.master smp_bus,
     lnt_reg_if.master code_bus,
+    input logic code_host_waiting,
     lnt_reg_if.master dump_bus,
     lnt_reg_if.master disc_bus,
     lnt_reg_if.master loop_bus,
@@ -90,22 +91,17 @@ module lnt_regs
 
   localparam logic [REG_STRB_W-1:0] STRB_FULL = '1;
 
-  // The code memory's status register, polled while a code-SRAM write waits for the port
-  localparam reg_addr_t CODE_STATUS_ADDR = CODE_BASE + 20'h400;
-  localparam int unsigned CODE_STATUS_HOST_WAITING = 1;
-
   lnt_reg_if host_bus ();
 
   regs_state_e state;
 
-  // Request taken from the host, or a poll of our own
+  // Request taken from the host
   logic req_write;
   reg_addr_t req_addr;
   reg_data_t req_wdata;
   local_e req_local;
   logic [NUM_UNITS-1:0] req_unit;
   logic req_sram;
-  logic req_poll;
 
   // Decode of the incoming address
   logic dec_error;
@@ -135,9 +131,7 @@ module lnt_regs
 
   // Write fence of a code-SRAM write
   logic fence_open;
-  logic poll_first;
   logic take_host;
-  logic take_poll;
 
   // Local access
   logic global_write;
@@ -222,11 +216,8 @@ module lnt_regs
     end
   end
 
-  // Host request or poll
-  // While the fence is open, the host and the poll take turns, so neither waits for the other
-  // by more than one access.
-  assign take_poll = (state == REGS_IDLE) && fence_open && (poll_first || !host_bus.req_valid);
-  assign take_host = (state == REGS_IDLE) && host_bus.req_valid && !take_poll;
+  // Host request
+  assign take_host = (state == REGS_IDLE) && host_bus.req_valid;
   assign host_bus.req_ready = take_host;
 
   // Access sequence
@@ -239,9 +230,7 @@ module lnt_regs
       rsp_valid <= 1'b0;
       case (state)
         REGS_IDLE: begin
-          if (take_poll) begin
-            state <= REGS_FORWARD;
-          end else if (take_host) begin
+          if (take_host) begin
             if (dec_error) begin
               rsp_valid <= 1'b1;
               rsp_error <= 1'b1;
@@ -269,7 +258,7 @@ module lnt_regs
         REGS_FORWARD: begin
           if (selected_req_ready) begin
             if (selected_rsp_valid) begin
-              rsp_valid <= !req_poll;
+              rsp_valid <= 1'b1;
               rsp_error <= selected_rsp_error;
               state <= REGS_IDLE;
             end else begin
@@ -279,7 +268,7 @@ module lnt_regs
         end
         REGS_WAIT: begin
           if (selected_rsp_valid) begin
-            rsp_valid <= !req_poll;
+            rsp_valid <= 1'b1;
             rsp_error <= selected_rsp_error;
             state <= REGS_IDLE;
           end
@@ -292,22 +281,13 @@ module lnt_regs
   end
 
   always_ff @(posedge clk_core) begin
-    if (take_poll) begin
-      req_write <= 1'b0;
-      req_addr <= CODE_STATUS_ADDR;
-      req_wdata <= '0;
-      req_local <= LOCAL_NONE;
-      req_unit <= NUM_UNITS'(1) << UNIT_CODE;
-      req_sram <= 1'b0;
-      req_poll <= 1'b1;
-    end else if (take_host) begin
+    if (take_host) begin
       req_write <= host_bus.req_write;
       req_addr <= host_bus.req_addr;
       req_wdata <= host_bus.req_wdata;
       req_local <= dec_local;
       req_unit <= dec_unit;
       req_sram <= dec_sram;
-      req_poll <= 1'b0;
     end
   end
 
@@ -331,27 +311,20 @@ module lnt_regs
 
   // Write fence
   // The fence opens with the response of a code-SRAM write that the code memory took, and closes
-  // on the first poll that finds no host access waiting for the port. Its write response is held
-  // in the slave meanwhile.
+  // once no host access waits for the port. The code memory holds the write from the cycle of its
+  // response, so the wait is seen from the first cycle the fence is open. The write response is
+  // held in the slave meanwhile. The fence also waits until no read is between the units and the
+  // slave, so that a read which found the write waiting is answered before the write.
   assign forward_done = ((state == REGS_FORWARD) && selected_req_ready && selected_rsp_valid) ||
       ((state == REGS_WAIT) && selected_rsp_valid);
 
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
       fence_open <= 1'b0;
-      poll_first <= 1'b0;
-    end else begin
-      if (forward_done && !req_poll && req_write && req_sram && !selected_rsp_error) begin
-        fence_open <= 1'b1;
-      end else if (forward_done && req_poll && !selected_rsp_rdata[CODE_STATUS_HOST_WAITING]) begin
-        fence_open <= 1'b0;
-      end
-
-      if (take_poll) begin
-        poll_first <= 1'b0;
-      end else if (take_host && fence_open) begin
-        poll_first <= 1'b1;
-      end
+    end else if (forward_done && req_write && req_sram && !selected_rsp_error) begin
+      fence_open <= 1'b1;
+    end else if (!code_host_waiting && (state == REGS_IDLE) && !rsp_valid) begin
+      fence_open <= 1'b0;
     end
   end
 

@@ -83,6 +83,7 @@ module lnt_top
   lnt_reg_if acq_bus ();
   lnt_reg_if dma_bus ();
   lnt_reg_if nco_bus ();
+  logic code_host_waiting;
 
   lnt_smp_in u_smp_in (
       .clk_smp(clk_smp),
@@ -123,6 +124,7 @@ module lnt_top
       .irq(irq),
       .smp_bus(smp_bus),
       .code_bus(code_bus),
+      .code_host_waiting(code_host_waiting),
       .dump_bus(dump_bus),
       .disc_bus(disc_bus),
       .loop_bus(loop_bus),
@@ -178,6 +180,7 @@ module lnt_top
       .slot_out(code_slots),
       .cfg(cfg),
       .reg_bus(code_bus),
+      .host_waiting(code_host_waiting),
       .start(start),
       .acq_port(acq_chips),
       .sec_port(sec_chips),

@@ -122,6 +122,7 @@ module lnt_code_mem_tb;
   lnt_chip_req_if acq_port ();
   lnt_chip_req_if sec_port ();
   lnt_event_if events ();
+  logic host_waiting;
 
   lnt_code_mem dut (
       .clk_core  (clk_core),
@@ -130,6 +131,7 @@ module lnt_code_mem_tb;
       .slot_out  (slot_out),
       .cfg       (cfg),
       .reg_bus   (reg_bus),
+      .host_waiting(host_waiting),
       .start     (start),
       .acq_port  (acq_port),
       .sec_port  (sec_port),
