@@ -134,7 +134,7 @@ outcome = ok=0; \
   elif [ $$rc != 0 ]; then why="(exit $$rc, see $(1))"; \
   else ok=1; fi
 
-.PHONY: all lint lint-rtl lint-sim test test-full test-long synth ram-views target3 target4 full-load carrier-study test-results elab mutants mutants-draw mutants-prove \
+.PHONY: all lint lint-rtl lint-sim test test-full test-long test-long-full synth ram-views target3 target4 full-load carrier-study test-results elab mutants mutants-draw mutants-prove \
   dpi-lib model-tests sim-elab unit-elab sim-one tool-names tool-versions clean FORCE
 
 all: lint test elab
@@ -226,12 +226,19 @@ test: test-results
 test-full:
 	@$(MAKE) --no-print-directory FULL=1 test
 
-# The long tests, in both simulators
-LONG_RESULTS = $(LONG_TESTS:%=$(BUILD)/test/sim/%.result) $(LONG_TESTS:%=$(BUILD)/test/verilator/%.result)
+test-long-full:
+	@$(MAKE) --no-print-directory FULL=1 test-long
+
+# The long tests, in the simulator. Verilator takes about two and a half times
+# as long on the top-level runs, so their Verilator runs (over two hours for
+# the longest) are in test-long-full.
+LONG_RESULTS = $(LONG_TESTS:%=$(BUILD)/test/sim/%.result) \
+  $(if $(FULL),$(LONG_TESTS:%=$(BUILD)/test/verilator/%.result))
 
 test-long:
 	@rm -rf $(BUILD)/test
-	@$(MAKE) --no-print-directory -j $(JOBS) TEST_TIMEOUT=$(LONG_TEST_TIMEOUT) $(VL_DIR)/build.ok $(LONG_RESULTS)
+	@$(MAKE) --no-print-directory -j $(JOBS) TEST_TIMEOUT=$(LONG_TEST_TIMEOUT) \
+	  $(if $(FULL),$(VL_DIR)/build.ok) $(LONG_RESULTS)
 	@echo
 	@cat $(LONG_RESULTS)
 	@awk '$$1 == "PASS" { p++ } $$1 == "FAIL" { f++ } $$1 == "KNOWN" { k++ } \
