@@ -1379,6 +1379,12 @@ Ring r (0 for measurements, 1 for symbols and dump records) has a block at
      - 0x00000F03
      - ``[3:0]`` AWCACHE. ``[6:4]`` AWPROT. ``[11:8]`` MAX_LEN, the longest
        burst in beats minus one.
+   * - 0x0A104
+     - DMA_FIFO_PEAK
+     - CLR
+     - 0
+     - ``[10:0]`` the highest record FIFO level since reset or the last
+       write, in 64-bit words (0 to 1,024).
 
 Writes to DMA_BASE_LO, DMA_BASE_HI and DMA_SIZE are refused while the ring is
 enabled, and so are a base with bits 2:0 set and a size below 16. A DMA_RPTR
@@ -3063,6 +3069,13 @@ RECFIFO_OVERFLOW. The worst burst arrives when all 24 channels produce a
 measurement, a symbol and a dump record together, 24 x (7 + 2 + 12) = 504
 words, so the FIFO holds twice the worst burst and an AXI stall of 800 cycles
 loses nothing.
+
+The level of the FIFO counts the words of every record admitted and not yet
+read out for a burst or dropped at the head. ``DMA_FIFO_PEAK`` holds the
+highest level reached, so the host can see how close a run came to an
+overflow. A write of any value clears it, and the peak then restarts from the
+level of that cycle, so it never reads below the words held (as a counter
+keeps an increment that meets its clear).
 
 Record formats
 --------------

@@ -122,6 +122,12 @@ channel, and a skip frees the words of a dropped record in one cycle. Both run
 in FIFO order from the data reader, so space is always freed from the oldest
 word on.
 
+The peak register (``DMA_FIFO_PEAK``) tracks the level after each cycle's
+reservation and release, so it includes the words of a record still being
+written. A host write loads it with that same level rather than zero, which
+keeps the peak at or above the level at all times. The compare sits behind
+the 11-bit level sum, a short path at 400 MHz.
+
 
 Burst planner
 =============
@@ -253,6 +259,8 @@ are passed to the rings as one-cycle pulses.
      - ERR cleared, the ring resumes at WPTR
    * - ``DMA_RING_STATUS`` bit 1
      - FULL cleared
+   * - ``DMA_FIFO_PEAK``, any value
+     - Peak restarted from the present FIFO level
 
 A set of ERR or FULL in the cycle of its clear wins, as for the IRQ status
 bits. Besides the refusals that the specification lists, a write of
@@ -302,4 +310,5 @@ into every lnt_dma_queue.
    * - Record FIFO
      - Reserved level at most 1,024 and never below the words held, no read
        past the written words, read data equal to a model of the written
-       words
+       words, peak level at most 1,024 and never below the level, falling
+       only at a host write, which loads the level

@@ -500,6 +500,7 @@
 #define LNT_DMA_RING_STATUS(r)  (LNT_DMA_BASE + LNT_DMA_RING_STRIDE * (r) + 0x18u)
 #define LNT_DMA_RING_THRESH(r)  (LNT_DMA_BASE + LNT_DMA_RING_STRIDE * (r) + 0x1Cu)
 #define LNT_DMA_AXI_CFG         (LNT_DMA_BASE + 0x100u)
+#define LNT_DMA_FIFO_PEAK       (LNT_DMA_BASE + 0x104u)
 #define LNT_DMA_RING_MEAS       0u
 #define LNT_DMA_RING_SYM        1u
 
@@ -524,8 +525,9 @@
 #define LNT_DMA_AXI_CFG_MAX_LEN_SHIFT   8
 #define LNT_DMA_AXI_CFG_MAX_LEN_MASK    0xFu
 
-/* Record FIFO size in 64-bit words */
+/* Record FIFO size and peak level in 64-bit words; a write restarts the peak */
 #define LNT_DMA_RECFIFO_WORDS   1024u
+#define LNT_DMA_FIFO_PEAK_MASK  0x7FFu
 
 /* Reset values */
 #define LNT_DMA_SIZE_RESET      0x00000010u

@@ -64,6 +64,8 @@ module lnt_dma
   logic [NUM_RINGS-1:0] enable_rise;
   logic [NUM_RINGS-1:0] err_clear;
   logic [NUM_RINGS-1:0] full_clear;
+  logic peak_clear;
+  fifo_level_t fifo_peak;
   ring_ptr_t [NUM_RINGS-1:0] ring_wptr;
   logic [NUM_RINGS-1:0] ring_err;
   logic [NUM_RINGS-1:0] ring_full;
@@ -124,10 +126,12 @@ module lnt_dma
       .enable_rise(enable_rise),
       .err_clear  (err_clear),
       .full_clear (full_clear),
+      .peak_clear (peak_clear),
       .ring_wptr  (ring_wptr),
       .ring_err   (ring_err),
       .ring_full  (ring_full),
-      .ring_busy  (ring_busy)
+      .ring_busy  (ring_busy),
+      .fifo_peak  (fifo_peak)
   );
 
   // Formatter
@@ -156,6 +160,8 @@ module lnt_dma
       .reserve      (reserve),
       .reserve_words(reserve_words),
       .free_words   (free_words),
+      .peak_clear   (peak_clear),
+      .peak_words   (fifo_peak),
       .word_valid   (word_valid),
       .word_data    (word_data),
       .word_last    (word_last),

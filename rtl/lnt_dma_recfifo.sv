@@ -3,6 +3,7 @@
 // record is queued with its last word, so a type at the head always stands
 // for a record whose words are all in the RAM. The read side takes words one
 // at a time for bursts and frees the words of a dropped record in one step.
+// The peak register follows the highest level since the host last wrote it.
 module lnt_dma_recfifo
   import lnt_dma_pkg::*;
 (
@@ -13,6 +14,10 @@ module lnt_dma_recfifo
     input  logic        reserve,
     input  rec_len_t    reserve_words,
     output fifo_level_t free_words,
+
+    // Peak level
+    input  logic        peak_clear,
+    output fifo_level_t peak_words,
 
     // Words in
     input logic      word_valid,
@@ -38,6 +43,8 @@ module lnt_dma_recfifo
   localparam int unsigned TYPE_W = $bits(rec_type_e);
 
   fifo_level_t level_q;
+  fifo_level_t level_next;
+  fifo_level_t peak_q;
   fifo_level_t reserved;
   fifo_level_t freed;
   logic [FIFO_PTR_W-1:0] write_ptr_q;
@@ -58,6 +65,7 @@ module lnt_dma_recfifo
   assign reserved = reserve ? FIFO_LEVEL_W'(reserve_words) : '0;
   assign freed = skip ? FIFO_LEVEL_W'(skip_words) : FIFO_LEVEL_W'(read_issue);
   assign free_words = FIFO_LEVEL_W'(FIFO_DEPTH) - level_q;
+  assign level_next = level_q + reserved - freed;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -65,7 +73,7 @@ module lnt_dma_recfifo
       write_ptr_q <= '0;
       read_ptr_q <= '0;
     end else begin
-      level_q <= level_q + reserved - freed;
+      level_q <= level_next;
       if (word_valid) begin
         write_ptr_q <= write_ptr_q + 1'b1;
       end
@@ -76,6 +84,19 @@ module lnt_dma_recfifo
       end
     end
   end
+
+  // Peak level. A clear restarts the peak from the level of the same cycle, so
+  // the peak never reads below the words held, as a counter keeps the
+  // increment that meets its clear.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      peak_q <= '0;
+    end else if (peak_clear || (level_next > peak_q)) begin
+      peak_q <= level_next;
+    end
+  end
+
+  assign peak_words = peak_q;
 
   // Word storage
   lnt_ram_1r1w #(

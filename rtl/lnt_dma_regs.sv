@@ -1,4 +1,5 @@
-// DMA register window: ring settings, pointers and status, and the AXI settings
+// DMA register window: ring settings, pointers and status, the AXI settings and
+// the record FIFO's peak level
 module lnt_dma_regs
   import lnt_pkg::*;
   import lnt_dma_pkg::*;
@@ -20,12 +21,16 @@ module lnt_dma_regs
     output logic [NUM_RINGS-1:0] enable_rise,
     output logic [NUM_RINGS-1:0] err_clear,
     output logic [NUM_RINGS-1:0] full_clear,
+    output logic                 peak_clear,
 
     // Ring state
     input ring_ptr_t [NUM_RINGS-1:0] ring_wptr,
     input logic      [NUM_RINGS-1:0] ring_err,
     input logic      [NUM_RINGS-1:0] ring_full,
-    input logic      [NUM_RINGS-1:0] ring_busy
+    input logic      [NUM_RINGS-1:0] ring_busy,
+
+    // Record FIFO
+    input fifo_level_t fifo_peak
 );
 
   localparam int unsigned RING_BLOCK_W = 6;
@@ -34,6 +39,7 @@ module lnt_dma_regs
   localparam int unsigned BASE_ALIGN_W = WORD_BYTES_LOG2;
 
   localparam logic [WINDOW_W-1:0] AXI_CFG_OFFSET = 12'h100;
+  localparam logic [WINDOW_W-1:0] FIFO_PEAK_OFFSET = 12'h104;
   localparam axi_cfg_t AXI_CFG_RESET = axi_cfg_t'{max_len: 4'hF, prot: 3'h0, cache: 4'h3};
 
   // Registers of a ring block, in address order
@@ -78,6 +84,7 @@ module lnt_dma_regs
   logic full_strobe;
   logic hit_ring;
   logic hit_axi_cfg;
+  logic hit_fifo_peak;
   ring_t ring;
   ring_reg_e ring_reg;
   logic ring_enabled;
@@ -102,6 +109,7 @@ module lnt_dma_regs
   assign hit_ring = (offset[WINDOW_W-1:RING_BLOCK_W+RING_W] == '0) &&
       (offset[RING_BLOCK_W-1] == 1'b0);
   assign hit_axi_cfg = offset == AXI_CFG_OFFSET;
+  assign hit_fifo_peak = offset == FIFO_PEAK_OFFSET;
   assign ring = offset[RING_BLOCK_W+:RING_W];
   assign ring_reg = ring_reg_e'(offset[2+:REG_SEL_W]);
   assign ring_enabled = ring_en[ring];
@@ -123,7 +131,7 @@ module lnt_dma_regs
   end
 
   assign read_only = hit_ring && (ring_reg == RING_WPTR);
-  assign error = !in_window || !aligned || !(hit_ring || hit_axi_cfg) ||
+  assign error = !in_window || !aligned || !(hit_ring || hit_axi_cfg || hit_fifo_peak) ||
       (reg_bus.req_write && (!full_strobe || read_only || refused));
   assign write_ok = access && reg_bus.req_write && !error;
 
@@ -171,6 +179,9 @@ module lnt_dma_regs
     end
   end
 
+  // Any write restarts the peak level
+  assign peak_clear = write_ok && hit_fifo_peak;
+
   // AXI settings
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -196,6 +207,9 @@ module lnt_dma_regs
     read_data = '0;
     if (hit_axi_cfg) begin
       read_data = read_axi_cfg;
+    end
+    if (hit_fifo_peak) begin
+      read_data = REG_DATA_W'(fifo_peak);
     end
     if (hit_ring) begin
       case (ring_reg)

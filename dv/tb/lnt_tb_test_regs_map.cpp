@@ -12,7 +12,7 @@ namespace lnt_tb {
 
 namespace {
 
-enum class Access { kReadWrite, kReadOnly, kWriteOneClear, kWriteOnly, kMemory };
+enum class Access { kReadWrite, kReadOnly, kWriteOneClear, kWriteOnly, kClearOnWrite, kMemory };
 
 // One register as the specification lists it. Addresses, reset values and
 // fields are typed from the register tables, not taken from the header.
@@ -296,6 +296,8 @@ std::vector<RegSpec> dma_registers() {
   }
   table.push_back(rw("DMA_AXI_CFG", 0x0A100u, LNT_DMA_AXI_CFG, 0x00000F03u, 0x00000F7Fu, nullptr,
                      {0x00000F7Fu, 0u, 0x00000080u, 0xFFFFF080u}));
+  // No record enters the FIFO in this test, so the peak reads 0 throughout
+  table.push_back(special("DMA_FIFO_PEAK", 0x0A104u, LNT_DMA_FIFO_PEAK, Access::kClearOnWrite));
   return table;
 }
 
@@ -452,6 +454,13 @@ class MapSweep {
         break;
       case Access::kWriteOnly:
         expect(spec.addr, 0, spec.name + " (write only reads 0)");
+        break;
+      case Access::kClearOnWrite:
+        expect(spec.addr, 0, spec.name + " reset value");
+        write(spec.addr, kAll, true, spec.name + " (any write clears)");
+        expect(spec.addr, 0, spec.name + " after writing ones");
+        write(spec.addr, tb.rng.next_u32(), true, spec.name + " (any write clears)");
+        expect(spec.addr, 0, spec.name + " after a random write");
         break;
       case Access::kMemory: {
         const uint32_t values[] = {kAll, 0u, tb.rng.next_u32(), tb.rng.next_u32()};
@@ -899,6 +908,7 @@ LNT_TEST(regs_map, 1500000) {
       rw("MEAS_CFG", 0x08000u, LNT_MEAS_CFG, 0u, 1u),
       rw("ACQ_RATIO", 0x09014u, LNT_ACQ_RATIO, 0x180u, 0xFFFFu),
       rw("DMA_AXI_CFG", 0x0A100u, LNT_DMA_AXI_CFG, 0xF03u, 0xF7Fu),
+      ro("DMA_FIFO_PEAK", 0x0A104u, LNT_DMA_FIFO_PEAK, 0u),
       rw("NCO_STG_CODE_FREQ(23)", 0x10000u + 0x100u * 23 + 0x18u,
          LNT_NCO_REG(23, LNT_NCO_STG_CODE_FREQ), 0u, kAll),
   };

@@ -42,6 +42,8 @@ bind lnt_dma lnt_dma_chk #(
     .aw_addr   (aw_cmd.addr),
     .aw_len    (aw_cmd.len),
     .fifo_level(u_recfifo.level_q),
+    .fifo_peak (u_recfifo.peak_q),
+    .peak_clear(peak_clear),
     .word_valid(word_valid),
     .word_data (word_data),
     .read_issue(read_issue),

@@ -55,6 +55,8 @@ module lnt_dma_chk
 
     // Record FIFO
     input fifo_level_t fifo_level,
+    input fifo_level_t fifo_peak,
+    input logic        peak_clear,
     input logic        word_valid,
     input word_t       word_data,
     input logic        read_issue,
@@ -251,6 +253,18 @@ module lnt_dma_chk
 
   a_fifo_data :
   assert property (disable iff (!rst_n) check_q |-> read_data == expected_q);
+
+  // Peak level: within the depth and never below the level, falling only at a
+  // host write, which restarts it from the level
+  a_fifo_peak_bound :
+  assert property (disable iff (!rst_n)
+      (fifo_peak <= FIFO_LEVEL_W'(FIFO_DEPTH)) && (fifo_peak >= fifo_level));
+
+  a_fifo_peak_hold :
+  assert property (disable iff (!rst_n) rst_n && !peak_clear |=> fifo_peak >= $past(fifo_peak));
+
+  a_fifo_peak_clear :
+  assert property (disable iff (!rst_n) rst_n && peak_clear |=> fifo_peak == fifo_level);
 
   c_fifo_half :
   cover property (disable iff (!rst_n) fifo_level >= FIFO_LEVEL_W'(FIFO_DEPTH / 2));
