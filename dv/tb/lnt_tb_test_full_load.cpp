@@ -1,4 +1,4 @@
-// Full load of targets 1 and 2, and the partial-sum loss path behind a held-back lnt_dump
+// Full load of targets 1 and 2, the record FIFO's peak register, and the partial-sum loss path
 #include <algorithm>
 #include <cinttypes>
 #include <cmath>
@@ -619,10 +619,118 @@ void run_psum_loss(Bench &tb) {
        tally.symbols_abandoned);
 }
 
+// Record FIFO peak: channels on their staged words fill the FIFO while both
+// AXI write channels are held, then the memory is released and drains it. The
+// words written to the rings are the words the FIFO took, and the data reader
+// holds at most its four-beat buffer of them while the write channel stalls.
+constexpr unsigned kPeakChannels = 16;
+constexpr uint32_t kPeakTarget = 400;
+constexpr unsigned kPeakMaxEpochs = 4;
+constexpr uint32_t kReaderWords = 4;
+constexpr unsigned kPeakSettleCycles = 6000;
+
+uint32_t read_peak(LoopHarness &h) {
+  const uint32_t value = h.read(LNT_DMA_FIFO_PEAK);
+  if (value & ~LNT_DMA_FIFO_PEAK_MASK) error("DMA_FIFO_PEAK 0x%08x has undefined bits set", value);
+  return value;
+}
+
+void run_recfifo_peak(Bench &tb) {
+  LoopHarness h(tb);
+  h.start_signal({aligned_satellite(tb.rng, 0.3 * lnt::kTicksPerEpoch)}, kEpochSpacingMin,
+                 kEpochSpacingMax);
+  h.write(LNT_CTRL, LNT_CTRL_TRACK_EN);
+  h.load_satellite(0);
+  DmaPlan plan;
+  plan.rings[0] = RingPlan{true, 0x0000400000ull, 4096, 0};
+  plan.rings[1] = RingPlan{true, 0x0000800000ull, 8192, 0};
+  h.setup_dma(plan);
+  h.enable_measurements(true);
+  const uint32_t reset_value = read_peak(h);
+  if (reset_value != 0) error("DMA_FIFO_PEAK reads %u after reset, expected 0", reset_value);
+
+  // Both write channels held from before the first record
+  const StallConfig hold{0, 0, 100, 0};
+  tb.axi.aw_stall = hold;
+  tb.axi.w_stall = hold;
+  h.manual = true;
+  const uint64_t s0 = h.last_index() + 8000;
+  for (unsigned c = 0; c < kPeakChannels; ++c) {
+    LoopChannel setup;
+    setup.mode = lnt::kModeB1cPilot;
+    setup.tag = 0x30 + c;
+    h.configure(c, setup);
+    h.start(c, h.truth(0, setup.mode, s0 + kStartStagger * c));
+  }
+
+  // The peak rises with the words taken and never falls while nothing drains
+  uint32_t peak = read_peak(h);
+  unsigned rises = 0;
+  const uint64_t limit = s0 + kPeakMaxEpochs * kEpochSampleCount;
+  while (peak < kPeakTarget && h.last_index() < limit) {
+    h.wait_samples(kEpochSampleCount / 4);
+    const uint32_t now = read_peak(h);
+    if (now < peak) error("DMA_FIFO_PEAK fell from %u to %u without a write", peak, now);
+    rises += now > peak ? 1 : 0;
+    peak = now;
+  }
+  for (unsigned c = 0; c < kPeakChannels; ++c) h.stop(c);
+  h.wait_cycles(kPeakSettleCycles);
+  const uint32_t held = read_peak(h);
+  if (tb.axi.beats_stored(0) + tb.axi.beats_stored(1) != 0) {
+    error("stimulus: words reached memory while both write channels were held");
+  }
+
+  // A write while the FIFO holds words restarts the peak from that level
+  h.write(LNT_DMA_FIFO_PEAK, tb.rng.next_u32());
+  const uint32_t restarted = read_peak(h);
+
+  // Released, the FIFO drains, the peak holds, and a write then clears it
+  tb.axi.aw_stall = StallConfig{};
+  tb.axi.w_stall = StallConfig{};
+  h.wait_cycles(kPeakSettleCycles);
+  const uint32_t after_drain = read_peak(h);
+  h.write(LNT_DMA_FIFO_PEAK, 0);
+  const uint32_t cleared = read_peak(h);
+  const uint64_t words = tb.axi.beats_stored(0) + tb.axi.beats_stored(1);
+
+  note("DMA_FIFO_PEAK: %u with the memory held (%u rises), %u after a write with %" PRIu64
+       " words taken, %u after the drain, %u after a write on the empty FIFO",
+       held, rises, restarted, words, after_drain, cleared);
+  if (words < kPeakTarget || words > LNT_DMA_RECFIFO_WORDS) {
+    error("stimulus: %" PRIu64 " words went through the FIFO, planned %u to %u", words, kPeakTarget,
+          LNT_DMA_RECFIFO_WORDS);
+  }
+  if (rises < 2) error("DMA_FIFO_PEAK rose %u times while records came in", rises);
+  if (held < peak) error("DMA_FIFO_PEAK fell from %u to %u after the stops", peak, held);
+  if (held > words || held + kReaderWords < words) {
+    error("DMA_FIFO_PEAK reads %u with the memory held, but the FIFO took %" PRIu64
+          " words and the reader holds at most %u",
+          held, words, kReaderWords);
+  }
+  if (restarted > held || restarted + kReaderWords < words) {
+    error("DMA_FIFO_PEAK reads %u after a write with %" PRIu64
+          " words in the FIFO or its reader, expected the level, not 0",
+          restarted, words);
+  }
+  if (after_drain != restarted) {
+    error("DMA_FIFO_PEAK reads %u after the drain, expected it to hold %u", after_drain, restarted);
+  }
+  if (cleared != 0) error("DMA_FIFO_PEAK reads %u after a write on the empty FIFO", cleared);
+
+  h.finish({});
+  if (tb.axi.violations() != 0) error("%u AXI4 protocol violations", tb.axi.violations());
+  uint64_t dumps = 0;
+  for (unsigned c = 0; c < kPeakChannels; ++c) dumps += h.replay.matched_dumps(c);
+  if (dumps == 0) error("stimulus: no dump record matched the replay");
+}
+
 }  // namespace
 
 LNT_TEST(full_load, 16000000) { run_full_load(tb); }
 
 LNT_TEST(psum_loss, 24000000) { run_psum_loss(tb); }
+
+LNT_TEST(recfifo_peak, 4000000) { run_recfifo_peak(tb); }
 
 }  // namespace lnt_tb
