@@ -13,15 +13,13 @@ namespace {
 constexpr double kSignalCn0 = 60.0;
 constexpr unsigned kSatellites = 4;
 
-// Measurement epochs 39,995 to 40,000 samples apart, so 1 ms
+// Measurement epochs 39,994 to 39,996 samples apart, so 1 ms
 constexpr unsigned kEpochSpacingMin = 39994;
 constexpr unsigned kEpochSpacingMax = 39996;
 
-// Channels start a quarter epoch after a code epoch edge, 37 samples apart,
-// and the run ends half an epoch after the 22nd edge that follows
+// Channels start a quarter epoch after a code epoch edge, 37 samples apart
 constexpr uint64_t kStartAfterEdge = 10000;
 constexpr uint64_t kStartStagger = 37;
-constexpr unsigned kRunDumps = 22;
 
 // Flags this close to a start or a dump could fall on either side of it
 constexpr uint64_t kEdgeGuard = 3;
@@ -43,6 +41,43 @@ constexpr unsigned kLossCounters[] = {
     LNT_CNT_DUMPQ_OVERFLOW, LNT_CNT_LATE_UPDATE,   LNT_CNT_STALE_DROP,       LNT_CNT_MEAS_OVERRUN,
     LNT_CNT_RECFIFO_OVERFLOW, LNT_CNT_MEAS_RING_FULL, LNT_CNT_SYM_RING_FULL, LNT_CNT_DMA_RESP_ERR,
     LNT_CNT_ACQ_REFUSED};
+
+// A strong signal and starts from the signal's carrier phase, a few hertz
+// and a few hundredths of a tick off, so the carrier is phase-locked from the
+// first epoch and short dwells declare lock. The subcarrier states get dwells
+// long enough that no channel can fall back inside the measured window:
+// SC_ENABLE lasts up to SEQ_DWELL_SC + SEQ_LOSS_COUNT = 50 epochs, and a
+// channel in AMBIGUITY or COHERENT falls back only after SEQ_LOSS_COUNT
+// epochs without SC_LOCKED.
+constexpr double kHandoffDopplerHz = 5.0;
+constexpr double kHandoffCodeTicks = 0.05;
+constexpr unsigned kNhPeriod = 20;
+
+// A run: the pull-in and lock dwells, the epochs allowed from the start for
+// every channel to close its subcarrier branch, then the measured window
+struct FullLoadRun {
+  unsigned dwell_pullin = 4;
+  unsigned dwell_pll = 2;
+  unsigned lock_epochs = 30;
+  unsigned window_epochs = 20;
+  // A window of 20 epochs holds one B1I bit edge of every channel
+  bool require_symbols = true;
+  const char *name = "full_load";
+};
+
+SequencerPlan full_load_plan(const FullLoadRun &run) {
+  SequencerPlan plan;
+  plan.dwell_pullin = run.dwell_pullin;
+  plan.dwell_pll = run.dwell_pll;
+  plan.loss_count = 40;
+  plan.pll_lock_thr = 13107;  // 0.4
+  plan.lock_filter = 2;
+  plan.dwell_sc = 10;
+  plan.ambig_epochs = 10;
+  plan.fallback_dwell = 1000;
+  plan.retry_limit = 0x302;
+  return plan;
+}
 
 // Loss paths. A hold of the integration output over three dumps of 24
 // channels overfills the 32-entry dump queue. A hold of the symbol output
@@ -114,8 +149,56 @@ void push_search(LoopHarness &h, Bench &tb) {
   }
 }
 
-// Targets 1 and 2: 24 joint channels in closed loop, a search, memory stalls
-void run_full_load(Bench &tb) {
+const char *state_name(unsigned state) {
+  static const char *const names[] = {"IDLE",      "HANDOFF",  "PULL_IN",  "PLL_LOCK", "SC_ENABLE",
+                                      "AMBIGUITY", "COHERENT", "FALLBACK", "REACQ"};
+  return state < 9 ? names[state] : "?";
+}
+
+bool subcarrier_closed(unsigned state) {
+  return state == LNT_STATE_SC_ENABLE || state == LNT_STATE_AMBIGUITY ||
+         state == LNT_STATE_COHERENT;
+}
+
+// Sequencer states of all channels; false once a channel has left tracking
+bool poll_states(LoopHarness &h, std::array<unsigned, kLoopChannels> &states, bool in_window) {
+  bool ok = true;
+  for (unsigned c = 0; c < kLoopChannels; ++c) {
+    const uint32_t value = h.seq_state(c);
+    const unsigned state = value & LNT_SEQ_CH_STATE_STATE_MASK;
+    if (state != states[c]) {
+      note("channel %u enters %s at sample %" PRIu64 " (SEQ_CH_STATE 0x%08x)", c,
+           state_name(state), h.last_index(), value);
+      states[c] = state;
+    }
+    if (state == LNT_STATE_REACQ || state == LNT_STATE_IDLE || state == LNT_STATE_FALLBACK) {
+      error("channel %u left joint tracking: SEQ_CH_STATE 0x%08x", c, value);
+      ok = false;
+    } else if (in_window && !subcarrier_closed(state)) {
+      error("channel %u in %s inside the measured window", c, state_name(state));
+      ok = false;
+    }
+  }
+  return ok;
+}
+
+// A satellite at a random B1I bit edge of the frame plus a common code epoch
+// phase, so every channel dumps in the same round and completes its B1I
+// symbol at the same dump
+lnt::SatelliteParams bit_aligned_satellite(lnt::Rng &rng, double epoch_phase_ticks) {
+  lnt::SatelliteParams satellite;
+  satellite.cn0_dbhz = kSignalCn0;
+  satellite.doppler_hz = (2.0 * rng.uniform() - 1.0) * 3000.0;
+  const unsigned bits = lnt::kEpochsPerFrame / kNhPeriod;
+  satellite.start_tick =
+      double(rng.below(bits) * kNhPeriod) * lnt::kTicksPerEpoch + epoch_phase_ticks;
+  satellite.carrier_phase_cycles = rng.uniform();
+  return satellite;
+}
+
+// Targets 1 and 2: 24 joint channels in closed loop brought to the subcarrier
+// states, then a measured window beside a search and memory stalls
+void run_full_load(Bench &tb, const FullLoadRun &run) {
   LoopHarness h(tb);
   std::vector<uint64_t> flags;
   auto inner = tb.on_deliver;
@@ -124,17 +207,29 @@ void run_full_load(Bench &tb) {
     if (delivered.epoch) flags.push_back(delivered.index);
   };
 
-  // All satellites share one code epoch phase, so all 24 channels dump
-  // within a few samples of each other and their records arrive together
+  // Symbol records by channel and kind, as they leave ring 1
+  uint64_t window_from = ~uint64_t(0);
+  uint64_t window_until = ~uint64_t(0);
+  std::array<std::array<unsigned, 2>, kLoopChannels> window_symbols{};
+  h.on_record = [&](const RingRecord &ring_record) {
+    if (lnt::parse_header(ring_record.words.at(0)).type != lnt::kRecordSymbol) return;
+    lnt::SymbolRecord symbol;
+    std::string why;
+    if (!lnt::parse_record(ring_record.words, symbol, why)) return;
+    const uint64_t at = h.last_index();
+    if (at >= window_from && at <= window_until && symbol.header.channel < kLoopChannels) {
+      ++window_symbols[symbol.header.channel][symbol.kind & 1u];
+    }
+  };
+
   const double phase = tb.rng.uniform() * lnt::kTicksPerEpoch;
   std::vector<lnt::SatelliteParams> params;
-  for (unsigned k = 0; k < kSatellites; ++k) params.push_back(aligned_satellite(tb.rng, phase));
+  for (unsigned k = 0; k < kSatellites; ++k) params.push_back(bit_aligned_satellite(tb.rng, phase));
   h.start_signal(params, kEpochSpacingMin, kEpochSpacingMax);
   h.write(LNT_CTRL, LNT_CTRL_TRACK_EN);
   for (unsigned k = 0; k < kSatellites; ++k) h.load_satellite(k);
   write_mode_profiles(h, lnt::kModeJoint, 8, 4, 2);
-  SequencerPlan plan;
-  plan.dwell_pullin = 1000;
+  const SequencerPlan plan = full_load_plan(run);
   h.write_sequencer(plan);
 
   tb.axi.aw_stall = StallConfig{kStallMeanGap, kStallMaxSpan, 0, kStallMinGap};
@@ -164,22 +259,55 @@ void run_full_load(Bench &tb) {
     h.set_nh_phase(c, true, 0);
     h.watch_phases(c);
     starts[c] = s0 + kStartStagger * c;
-    const double doppler = (2.0 * tb.rng.uniform() - 1.0) * 30.0;
-    const double code = (2.0 * tb.rng.uniform() - 1.0) * 0.1;
-    h.start(c, h.handoff(setup.satellite, setup.mode, starts[c], doppler, code));
+    const double doppler = (2.0 * tb.rng.uniform() - 1.0) * kHandoffDopplerHz;
+    const double code = (2.0 * tb.rng.uniform() - 1.0) * kHandoffCodeTicks;
+    lnt::Staging staging = h.handoff(setup.satellite, setup.mode, starts[c], doppler, code);
+    const lnt::Staging truth = h.truth(setup.satellite, setup.mode, starts[c]);
+    staging.b1c_phase = truth.b1c_phase;
+    staging.b1i_phase = truth.b1i_phase;
+    h.start(c, staging);
   }
-
-  // The run: 22 code epochs after the starts, ended mid-epoch
-  uint64_t last_edge = starts[kLoopChannels - 1];
-  for (unsigned k = 0; k < kRunDumps; ++k) last_edge = next_epoch_edge(h, 0, last_edge + 1);
-  const uint64_t end = last_edge + kEpochSampleCount / 2;
   for (unsigned c = 0; c < kLoopChannels; ++c) {
-    const uint32_t run = h.read(LNT_NCO_REG(c, LNT_NCO_STATUS)) & LNT_NCO_STATUS_RUN_MASK;
-    if (run == 0) error("channel %u is stopped after its GO", c);
+    const uint32_t status = h.read(LNT_NCO_REG(c, LNT_NCO_STATUS)) & LNT_NCO_STATUS_RUN_MASK;
+    if (status == 0) error("channel %u is stopped after its GO", c);
   }
-  while (h.last_index() < end) h.wait_samples(std::min<uint64_t>(end - h.last_index(), 4000));
 
-  // Target 1: no loss counter moved while the channels ran
+  // Every channel to a state with the subcarrier branch closed
+  std::array<unsigned, kLoopChannels> states{};
+  const uint64_t lock_limit = s0 + uint64_t(run.lock_epochs) * kEpochSampleCount;
+  bool closed = false;
+  while (!closed && h.last_index() < lock_limit) {
+    h.wait_samples(kEpochSampleCount / 4);
+    if (!poll_states(h, states, false)) break;
+    closed = std::all_of(states.begin(), states.end(), subcarrier_closed);
+  }
+  if (!closed) {
+    h.finish({});
+    tb.on_deliver = inner;
+    fail_now("%s: not every channel closed its subcarrier branch within %u epochs of the start",
+             run.name, run.lock_epochs);
+  }
+  const uint64_t closed_at = h.last_index();
+  note("%s: all 24 channels in a subcarrier state %.2f epochs after the first start", run.name,
+       double(closed_at - s0) / kEpochSampleCount);
+
+  // The measured window runs from the next edge plus a quarter epoch to half
+  // an epoch past its last edge, so it begins and ends between dumps
+  const uint32_t peak_lock = h.read(LNT_DMA_FIFO_PEAK) & LNT_DMA_FIFO_PEAK_MASK;
+  uint64_t edge = next_epoch_edge(h, 0, h.last_index() + 1);
+  window_from = edge + kEpochSampleCount / 4;
+  h.wait_samples(window_from - h.last_index());
+  h.write(LNT_DMA_FIFO_PEAK, 0);
+  for (unsigned k = 0; k < run.window_epochs; ++k) edge = next_epoch_edge(h, 0, edge + 1);
+  const uint64_t end = edge + kEpochSampleCount / 2;
+  while (h.last_index() < end) {
+    h.wait_samples(std::min<uint64_t>(end - h.last_index(), kEpochSampleCount / 4));
+    poll_states(h, states, true);
+  }
+  window_until = h.last_index();
+  const uint32_t peak = h.read(LNT_DMA_FIFO_PEAK) & LNT_DMA_FIFO_PEAK_MASK;
+
+  // Target 1: no loss counter moved from reset to the end of the window
   bool all_zero = true;
   const std::string counters = counter_list(h, kLossCounters, std::size(kLossCounters), all_zero);
   if (!all_zero) error("loss counters after the run: %s, expected all 0", counters.c_str());
@@ -187,16 +315,32 @@ void run_full_load(Bench &tb) {
   const bool busy = (search & LNT_ACQ_STATUS_BUSY) != 0;
   const unsigned results = (search >> LNT_ACQ_STATUS_RESULTS_SHIFT) & LNT_ACQ_STATUS_RESULTS_MASK;
   if (!busy || results != 0) {
-    error("ACQ_STATUS 0x%08x after %.1f ms: the %u-bin B1C search should still run", search,
-          double(h.last_index() - s0) / kEpochSampleCount, kSearchBins);
+    error("ACQ_STATUS 0x%08x at the end of the window: the %u-bin B1C search should still run",
+          search, kSearchBins);
   }
-  unsigned pull_in = 0;
-  for (unsigned c = 0; c < kLoopChannels; ++c) {
-    pull_in += (h.seq_state(c) & LNT_SEQ_CH_STATE_STATE_MASK) == LNT_STATE_PULL_IN ? 1 : 0;
-  }
-  if (pull_in != kLoopChannels) error("only %u of 24 channels are in PULL_IN at the end", pull_in);
+  std::array<unsigned, 9> in_state{};
+  for (unsigned c = 0; c < kLoopChannels; ++c) ++in_state[states[c] < 9 ? states[c] : 0];
   const uint32_t late = h.counter(LNT_CNT_LATE_UPDATE);
+  if (peak > LNT_DMA_RECFIFO_WORDS || peak_lock > LNT_DMA_RECFIFO_WORDS) {
+    error("DMA_FIFO_PEAK reads %u in the window and %u before it, beyond the %u-word FIFO", peak,
+          peak_lock, LNT_DMA_RECFIFO_WORDS);
+  }
+  if (peak == 0) error("DMA_FIFO_PEAK reads 0 after a window full of records");
 
+  // Symbols of both kinds in the window. B1C data symbols are formed in mode
+  // 4 only, so a window of joint channels holds B1I symbols alone.
+  unsigned b1i_symbols = 0;
+  unsigned b1c_symbols = 0;
+  for (unsigned c = 0; c < kLoopChannels; ++c) {
+    if (run.require_symbols && window_symbols[c][LNT_REC_SYM_KIND_B1I] == 0) {
+      error("channel %u: no B1I symbol record in the measured window", c);
+    }
+    b1i_symbols += window_symbols[c][LNT_REC_SYM_KIND_B1I];
+    b1c_symbols += window_symbols[c][LNT_REC_SYM_KIND_B1C];
+  }
+  if (b1c_symbols != 0) error("%u B1C data symbol records from joint channels", b1c_symbols);
+
+  const uint64_t stop_index = h.last_index();
   h.finish({});
   if (tb.axi.violations() != 0) error("%u AXI4 protocol violations", tb.axi.violations());
   if (tb.axi.stalled_cycles() == 0) error("stimulus: the memory never stalled");
@@ -206,28 +350,26 @@ void run_full_load(Bench &tb) {
   uint64_t meas = 0;
   for (unsigned c = 0; c < kLoopChannels; ++c) {
     const unsigned satellite = c % kSatellites;
-    const std::vector<uint64_t> own = epoch_edges(h, satellite, starts[c], end);
+    const std::vector<uint64_t> own = epoch_edges(h, satellite, starts[c], stop_index);
     if (near_any(flags, starts[c]) || near_any(own, starts[c])) {
       note("channel %u: an edge or an epoch flag lies within %" PRIu64 " samples of the start", c,
            kEdgeGuard);
     }
-    if (own.size() != kRunDumps) {
-      error("stimulus: channel %u has %zu code epoch edges in its run, planned %u", c, own.size(),
-            kRunDumps);
+    if (own.size() < run.window_epochs + 2) {
+      error("stimulus: channel %u has %zu code epoch edges in its run", c, own.size());
       continue;
     }
     // Latches after the second last dump may be cut by the stop, and the
     // replay leaves them out
-    const uint64_t checked_until = own[kRunDumps - 2];
+    const uint64_t checked_until = own[own.size() - 2];
     const size_t expected_meas = count_in(flags, starts[c], checked_until);
     const bool fuzzy = near_any(flags, starts[c]) || near_any(flags, checked_until);
     const uint64_t seen_meas = h.replay.matched_meas(c);
     const uint64_t seen_dumps = h.replay.matched_dumps(c);
-    if (seen_dumps != kRunDumps) {
-      error("channel %u: %" PRIu64 " dump records matched, the plan gives %u", c, seen_dumps,
-            kRunDumps);
+    if (seen_dumps != own.size()) {
+      error("channel %u: %" PRIu64 " dump records matched, the code gives %zu epochs", c,
+            seen_dumps, own.size());
     }
-    if (expected_meas < 20) error("stimulus: channel %u has only %zu epoch flags", c, expected_meas);
     if (seen_meas != expected_meas && !(fuzzy && seen_meas + 1 >= expected_meas &&
                                         seen_meas <= expected_meas + 1)) {
       error("channel %u: %" PRIu64 " measurement records matched, %zu epoch flags in its run", c,
@@ -240,15 +382,28 @@ void run_full_load(Bench &tb) {
   const StallStats &aw = tb.axi.aw_stats();
   const StallStats &w = tb.axi.w_stats();
   const StallStats &b = tb.axi.b_stats();
-  const uint64_t peak = std::max({aw.longest, w.longest, b.longest});
-  if (peak > kStallMaxSpan) error("a stall of %" PRIu64 " cycles, the target allows 800", peak);
+  const uint64_t longest = std::max({aw.longest, w.longest, b.longest});
+  if (longest > kStallMaxSpan) error("a stall of %" PRIu64 " cycles, the target allows 800", longest);
   if (aw.spans == 0 || w.spans == 0 || b.spans == 0) error("stimulus: a channel never stalled");
   tb.on_deliver = inner;
-  note("full_load summary: %" PRIu64 " measurement, %" PRIu64 " dump and %" PRIu64
-       " symbol records matched over 24 channels; stall spans AW %" PRIu64 " W %" PRIu64
-       " B %" PRIu64 ", peak stall %" PRIu64 " cycles; LATE_UPDATE %u; counters %s; search %s",
-       meas, dumps, h.replay.matched_symbols(), aw.spans, w.spans, b.spans, peak, late,
-       counters.c_str(), busy ? "busy" : "not busy");
+  h.on_record = nullptr;
+  note("%s states at the end of the window: %u COHERENT, %u AMBIGUITY, %u SC_ENABLE", run.name,
+       in_state[LNT_STATE_COHERENT], in_state[LNT_STATE_AMBIGUITY], in_state[LNT_STATE_SC_ENABLE]);
+  if (in_state[LNT_STATE_COHERENT] != kLoopChannels) {
+    note("%s: %u of 24 channels reached COHERENT; the others held the subcarrier branch closed "
+         "in SC_ENABLE or AMBIGUITY through the window",
+         run.name, in_state[LNT_STATE_COHERENT]);
+  }
+  note("%s summary: window of %.2f ms with all 24 channels in subcarrier states (%.2f epochs "
+       "after the first start); %" PRIu64 " measurement, %" PRIu64 " dump and %" PRIu64
+       " symbol records matched over the run, %u B1I and %u B1C data symbol records in the "
+       "window; record FIFO peak %u of %u words in the window (%u before it); stall spans AW %" PRIu64
+       " W %" PRIu64 " B %" PRIu64 ", longest %" PRIu64 " cycles; LATE_UPDATE %u; counters %s; "
+       "search %s",
+       run.name, double(window_until - window_from) / kEpochSampleCount,
+       double(closed_at - s0) / kEpochSampleCount, meas, dumps, h.replay.matched_symbols(),
+       b1i_symbols, b1c_symbols, peak, LNT_DMA_RECFIFO_WORDS, peak_lock, aw.spans, w.spans,
+       b.spans, longest, late, counters.c_str(), busy ? "busy" : "not busy");
 }
 
 // Loss paths: the model's partial sums, closing integrations and symbols of
@@ -727,7 +882,22 @@ void run_recfifo_peak(Bench &tb) {
 
 }  // namespace
 
-LNT_TEST(full_load, 16000000) { run_full_load(tb); }
+LNT_TEST(full_load, 40000000) {
+  FullLoadRun run;
+  run_full_load(tb, run);
+}
+
+// The same run with the shortest dwells and a window of 2 epochs, which fits
+// CI. A B1I symbol takes 20 epochs, so the window need not hold one.
+LNT_TEST(full_load_ci, 12000000) {
+  FullLoadRun run;
+  run.dwell_pullin = 2;
+  run.dwell_pll = 1;
+  run.window_epochs = 2;
+  run.require_symbols = false;
+  run.name = "full_load_ci";
+  run_full_load(tb, run);
+}
 
 LNT_TEST(psum_loss, 24000000) { run_psum_loss(tb); }
 
