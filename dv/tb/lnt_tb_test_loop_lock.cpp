@@ -53,6 +53,19 @@ SequencerPlan short_dwells() {
   return plan;
 }
 
+// The CI run starts 10 Hz and a tenth of a tick off, which the 40 Hz pull-in
+// PLL takes without the FLL's help, so PULL_IN needs only its one round of
+// code correction (4 epochs) and the lock dwell can be short. The loss count
+// leaves the lock profile time to finish the phase pull-in.
+SequencerPlan ci_dwells() {
+  SequencerPlan plan = short_dwells();
+  plan.dwell_pullin = 5;
+  plan.dwell_pll = 3;
+  plan.loss_count = 20;
+  return plan;
+}
+constexpr uint64_t kCiLockEpochLimit = 40;
+
 lnt::SatelliteParams satellite_for(lnt::Rng &rng, double cn0) {
   lnt::SatelliteParams satellite;
   satellite.cn0_dbhz = cn0;
@@ -247,7 +260,8 @@ void write_sec_phase_mid_epoch(LoopHarness &h, unsigned satellite, unsigned sate
   error("testbench: found no middle of an epoch for the phase write");
 }
 
-void run_lock(Bench &tb, double doppler_error_hz, double code_error_ticks, bool stall) {
+void run_lock(Bench &tb, double doppler_error_hz, double code_error_ticks, bool stall,
+              const SequencerPlan &plan, unsigned pullin_log2, uint64_t lock_epoch_limit) {
   LoopHarness h(tb);
   const unsigned satellites = stall ? 3 : 1;
   std::vector<lnt::SatelliteParams> params;
@@ -256,8 +270,7 @@ void run_lock(Bench &tb, double doppler_error_hz, double code_error_ticks, bool 
   h.start_signal(params, 24000, 48000);
   h.write(LNT_CTRL, LNT_CTRL_TRACK_EN);
   for (unsigned k = 0; k < satellites; ++k) h.load_satellite(k);
-  write_profiles(h, 4);
-  const SequencerPlan plan = short_dwells();
+  write_profiles(h, pullin_log2);
   h.write_sequencer(plan);
 
   if (stall) {
@@ -293,7 +306,7 @@ void run_lock(Bench &tb, double doppler_error_hz, double code_error_ticks, bool 
   }
   for (unsigned k = 0; k < satellites; ++k) write_sec_phase_mid_epoch(h, k, satellites, channels);
 
-  const uint64_t locked_at = wait_for_lock(h, 0, plan, kLockEpochLimit, channels);
+  const uint64_t locked_at = wait_for_lock(h, 0, plan, lock_epoch_limit, channels);
   if (locked_at != 0) {
     note("channel 0 held PLL lock at sample %" PRIu64 ", %.1f epochs after its start", locked_at,
          double(locked_at - s0) / kEpochSampleCount);
@@ -412,10 +425,13 @@ void run_track(Bench &tb, double doppler_error_hz, double code_error_ticks) {
 }  // namespace
 
 // +200 Hz and a quarter tick ahead of the truth
-LNT_TEST(loop_b1c_lock, 60000000) { run_lock(tb, 200.0, 0.25, false); }
+LNT_TEST(loop_b1c_lock, 60000000) { run_lock(tb, 200.0, 0.25, false, short_dwells(), 4, kLockEpochLimit); }
+
+// +10 Hz and a tenth of a tick ahead, with short dwells, for CI
+LNT_TEST(loop_b1c_lock_ci, 20000000) { run_lock(tb, 10.0, 0.1, false, ci_dwells(), 2, kCiLockEpochLimit); }
 
 // -200 Hz and a quarter tick behind, all 24 channels, memory stalls of up to 800 cycles
-LNT_TEST(loop_stall, 60000000) { run_lock(tb, -200.0, -0.25, true); }
+LNT_TEST(loop_stall, 60000000) { run_lock(tb, -200.0, -0.25, true, short_dwells(), 4, kLockEpochLimit); }
 
 // +200 Hz and a quarter tick behind, memory stalls of up to 800 cycles
 LNT_TEST(loop_b1c_track, 6000000) { run_track(tb, 200.0, -0.25); }
