@@ -182,16 +182,18 @@ bool poll_states(LoopHarness &h, std::array<unsigned, kLoopChannels> &states, bo
   return ok;
 }
 
-// A satellite at a random B1I bit edge of the frame plus a common code epoch
-// phase, so every channel dumps in the same round and completes its B1I
-// symbol at the same dump
+// A satellite two epochs before a random B1I bit edge of the frame, plus a
+// common code epoch phase, so every channel dumps in the same round, the
+// channels can start in the last epoch of a bit, and all complete their
+// first B1I symbol at the same dump
 lnt::SatelliteParams bit_aligned_satellite(lnt::Rng &rng, double epoch_phase_ticks) {
   lnt::SatelliteParams satellite;
   satellite.cn0_dbhz = kSignalCn0;
   satellite.doppler_hz = (2.0 * rng.uniform() - 1.0) * 3000.0;
   const unsigned bits = lnt::kEpochsPerFrame / kNhPeriod;
   satellite.start_tick =
-      double(rng.below(bits) * kNhPeriod) * lnt::kTicksPerEpoch + epoch_phase_ticks;
+      double(rng.below(bits) * kNhPeriod + kNhPeriod - 2) * lnt::kTicksPerEpoch +
+      epoch_phase_ticks;
   satellite.carrier_phase_cycles = rng.uniform();
   return satellite;
 }
@@ -240,7 +242,14 @@ void run_full_load(Bench &tb, const FullLoadRun &run) {
   push_search(h, tb);
   h.write(LNT_CTRL, LNT_CTRL_TRACK_EN | LNT_CTRL_ACQ_EN | LNT_CTRL_DMA_EN);
 
-  const uint64_t edge0 = next_epoch_edge(h, 0, h.last_index() + 6000);
+  // The channels start in the last epoch of a B1I bit, so their first whole
+  // symbol opens at the next edge. A run without symbols starts at once.
+  uint64_t edge0 = next_epoch_edge(h, 0, h.last_index() + 6000);
+  while (run.require_symbols &&
+         unsigned(std::floor(h.truth_ticks(0, edge0 + 1) / lnt::kTicksPerEpoch)) % kNhPeriod !=
+             kNhPeriod - 1) {
+    edge0 = next_epoch_edge(h, 0, edge0 + 1);
+  }
   const uint64_t s0 = edge0 + kStartAfterEdge;
   std::array<uint64_t, kLoopChannels> starts{};
   for (unsigned c = 0; c < kLoopChannels; ++c) {
