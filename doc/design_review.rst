@@ -198,13 +198,19 @@ plan.
        words, close to a 512-entry FIFO.
      - Minor
      - Record formats fixed in the specification and a 1,024-entry record
-       FIFO.
-     - loop_stall (make test-long: 24 channels with AXI stalls of up to 800
-       cycles, no record lost), full_load (make full-load: all 24 channels
-       dumping in the same rounds, AXI stalls of up to 800 cycles,
-       RECFIFO_OVERFLOW and every other loss counter zero). The FIFO's peak
-       occupancy is not visible at the ports, so the margin itself is not
-       measured
+       FIFO, whose peak level the host reads in DMA_FIFO_PEAK.
+     - full_load (make test-long, make full-load): all 24 joint channels
+       with the subcarrier branch closed, dumping in the same rounds and
+       completing their B1I symbols at the same dump, beside a B1C search,
+       with AXI stalls of 1 to 800 cycles. Over its 20.25 ms window the
+       record FIFO peaked at 236 of 1,024 words (seed 1, in the simulator),
+       with RECFIFO_OVERFLOW and every other loss counter zero. The
+       measurement epochs of that run did not fall on the symbol dump, so
+       the 504-word burst of the specification did not occur in it.
+       full_load_ci (make test) runs the same steps with a 2-epoch window,
+       recfifo_peak (make test) checks the register against the words the
+       FIFO takes, and loop_stall (make test-long) runs 24 channels to lock
+       under the same stalls
    * - R21. Grid quantization plus search aging gave a handoff error of about
        0.71 tick, beyond the envelope that pull-in is designed for.
      - Minor

@@ -342,6 +342,10 @@ not been run since.
    * - loop_b1c_lock
      - The same run to PLL lock declared, at +200 Hz and -200 Hz (long, in
        make test-long)
+   * - loop_b1c_lock_ci
+     - The run to PLL lock from +10 Hz and 0.1 tick at an unknown carrier
+       phase, with a 5-epoch pull-in, a 3-epoch PLL dwell and lock required
+       within 40 epochs, every record bit-exact (make test, one simulator)
    * - loop_stall
      - The run at -200 Hz with all 24 channels running and AXI stalls of up
        to 800 cycles, no record lost (long, R20)
@@ -352,8 +356,18 @@ not been run since.
    * - dma_ring_full
      - A ring the host does not drain drops whole records and counts them
    * - full_load
-     - Targets 1 and 2 with the worst record burst of review case R20 (long,
-       make full-load; see Targets)
+     - Targets 1 and 2 with all 24 channels in subcarrier states and the
+       record FIFO peak of review case R20 (long, make test-long and make
+       full-load; see Targets)
+   * - full_load_ci
+     - The same run with the shortest dwells and a window of 2 epochs, which
+       need not hold a B1I symbol (make test, one simulator)
+   * - recfifo_peak
+     - With both AXI write channels held, 16 channels fill the record FIFO:
+       DMA_FIFO_PEAK rises and never falls, lies within the reader's
+       four-beat buffer of the words the rings finally receive, restarts from
+       the level at a write with words held, holds while the FIFO drains and
+       reads 0 after a write on the empty FIFO
    * - psum_loss
      - The testbench holds lnt_dump's integration output for 3.5 ms: exactly
        the integrations closed beyond the 32-entry queue are dropped and
@@ -629,8 +643,8 @@ The cases of the earlier plan, with the bench or test that now holds each.
 Targets
 =======
 
-Targets 1 and 2 are measured at the top level by full_load (make full-load),
-which passes. Targets 3 and 4 are measured on the loop bench, with model
+Targets 1 and 2 are measured at the top level by full_load (make test-long,
+make full-load), which passes in the simulator. Targets 3 and 4 are measured on the loop bench, with model
 correlator outputs and the floating-point model on the same noise, and neither
 is met yet.
 
@@ -642,25 +656,37 @@ is met yet.
      - Test
      - Measurement and pass rule
    * - 1
-     - full_load (make full-load)
-     - All 24 channels in joint mode are started from handoff contexts (up to
-       30 Hz and 0.1 tick off) while a 201-bin B1C host search runs, in closed
-       loop with the sequencer held in PULL_IN. The four satellites share one
-       code-epoch phase, so all 24 channels dump in the same rounds, the worst
-       record burst (R20). The run covers 22 epochs of signal, and the memory
-       model stalls AW, W and B for random spans of 1 to 800 cycles. At the
-       end every loss counter (FIFO_OVERFLOW to DMA_RESP_ERR) must read zero,
-       every channel must have exactly 22 dump records and one measurement
-       record per epoch flag in its window, and the search must still be
-       running. Measured: 528
-       dump and 504 measurement records, every counter zero, about 4,700
-       stall spans per channel, peak 800 cycles
+     - full_load (make test-long, make full-load)
+     - All 24 channels in joint mode are started by the host from the
+       signal's carrier phase, up to 5 Hz and 0.05 tick off, while a 201-bin
+       B1C host search runs. Short pull-in and lock dwells (4 and 2 epochs)
+       bring every channel to SC_ENABLE or later, and only then a window of
+       20 code epochs is measured, in which every channel must hold a state
+       with the subcarrier branch closed. The four satellites share one code
+       epoch phase and one B1I bit phase, so all 24 channels dump in the same
+       rounds and complete a B1I symbol at the same dump. The memory model
+       stalls AW, W and B for random spans of 1 to 800 cycles. At the end of
+       the window every loss counter (FIFO_OVERFLOW to DMA_RESP_ERR, and
+       ACQ_REFUSED) must read zero from reset on, every channel must have
+       written a B1I symbol record in the window, and the search must still
+       be running. DMA_FIFO_PEAK, cleared at the window start, gives the
+       record FIFO's peak for review case R20. B1C data symbols are formed in
+       mode 4 only, so joint channels write none. full_load_ci runs the same
+       steps with a window of 2 epochs in make test. Measured at seed 1 in
+       the simulator: all 24 channels in SC_ENABLE 5.9 epochs after the
+       first start, in AMBIGUITY from about 16 epochs and in COHERENT from
+       about 26 epochs, so the window saw all three states and ended with
+       every channel in COHERENT. Every loss counter zero, 24 B1I symbol
+       records in the window, record FIFO peak 236 of 1,024 words in the
+       window, about 5,700 stall spans per AXI channel, longest 800 cycles
    * - 2
-     - full_load (make full-load)
+     - full_load (make test-long, make full-load)
      - The same run with full dump records enabled. The records carry the NCO
        words in force, so the model replays the NCO and correlator arithmetic
-       from the same samples. Every dump and every latched NCO phase matches
-       bit for bit
+       from the same samples. Every dump, measurement and symbol record must
+       match bit for bit, with one dump record per code epoch of each
+       channel's run and one measurement record per epoch flag. Measured:
+       648 dump, 624 measurement and 24 symbol records matched
    * - 3
      - target3_unit (make target3), carrier_study (make carrier-study)
      - Range jitter is the standard deviation of the combined delay error over
