@@ -50,11 +50,10 @@ UNIT_SIM_TESTS = $(if $(FULL),$(UNIT_TESTS),$(filter-out $(UNIT_ONE_SIM),$(UNIT_
 $(BUILD)/test/unit-verilator/acq_unit.result $(BUILD)/test/unit-sim/acq_unit.result: TEST_TIMEOUT = 1200
 $(BUILD)/test/sim/epochs_change_queued.result $(BUILD)/test/sim/restart_in_flight.result: TEST_TIMEOUT = 1200
 
-# The CI runs of targets 1 and 2 and of PLL lock, at twice their time in the
-# simulator on a loaded machine: full_load_ci 2.9 million core cycles in 450 s,
-# loop_b1c_lock_ci 11.2 million in 880 s
-$(BUILD)/test/sim/full_load_ci.result: TEST_TIMEOUT = 900
-$(BUILD)/test/sim/loop_b1c_lock_ci.result: TEST_TIMEOUT = 1800
+# The CI runs of targets 1 and 2 and of PLL lock, at twice their longest time
+# in the simulator on a loaded machine: full_load_ci 2.9 million core cycles
+# in 450 s, loop_b1c_lock_ci 5.6 million in 280 to 420 s
+$(BUILD)/test/sim/full_load_ci.result $(BUILD)/test/sim/loop_b1c_lock_ci.result: TEST_TIMEOUT = 900
 
 # Unit benches that also link the C++ model
 UNIT_MODEL_TESTS := loop_unit pullin_unit acq_unit target3_unit target4_unit

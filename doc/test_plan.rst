@@ -343,9 +343,10 @@ not been run since.
      - The same run to PLL lock declared, at +200 Hz and -200 Hz (long, in
        make test-long)
    * - loop_b1c_lock_ci
-     - The run to PLL lock from +10 Hz and 0.1 tick at an unknown carrier
+     - The run to PLL lock from +3 Hz and 0.1 tick at an unknown carrier
        phase, with a 5-epoch pull-in, a 3-epoch PLL dwell and lock required
-       within 40 epochs, every record bit-exact (make test, one simulator)
+       within 40 epochs, every record bit-exact (make test, one simulator).
+       Lock is held 12.9 epochs after the start at seed 1
    * - loop_stall
      - The run at -200 Hz with all 24 channels running and AXI stalls of up
        to 800 cycles, no record lost (long, R20)
