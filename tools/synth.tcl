@@ -3,8 +3,9 @@
 # Words, each NAME=VALUE: top, out (report folder), sdc, threads, defines,
 # lists (file lists, one source a line), libs (standard cells first, macros
 # last, because the first library sets the units), lefs, dont_use,
-# memory_limit (the largest array in bits that is built from flops) and
-# build_period (optional, the period the netlist is built for).
+# memory_limit (the largest array in bits that is built from flops),
+# build_period (optional, the period the netlist is built for) and stages
+# (optional, a folder for the steps that the equivalence check reads).
 
 foreach word $argv {
     set pair [split $word =]
@@ -16,7 +17,7 @@ foreach name {top out sdc threads lists libs lefs memory_limit} {
         exit 2
     }
 }
-foreach name {defines dont_use build_period} {
+foreach name {defines dont_use build_period stages} {
     if {![info exists option($name)]} {
         set option($name) ""
     }
@@ -61,11 +62,14 @@ read_sdc $option(sdc)
 # the long arithmetic paths, which its own estimate otherwise meets exactly.
 # It drops the SDC exceptions for the build only; the reports below still
 # time against the SDC.
+set synthesize_words {}
 if {$option(build_period) ne ""} {
-    synthesize -period $option(build_period)
-} else {
-    synthesize
+    lappend synthesize_words -period $option(build_period)
 }
+if {$option(stages) ne ""} {
+    lappend synthesize_words -stages $option(stages)
+}
+synthesize {*}$synthesize_words
 
 # Results
 set out $option(out)

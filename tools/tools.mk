@@ -53,3 +53,27 @@ synth_run = gatesyn --run-record $(3)/record.json tools/synth.tcl top=$(1) out=$
 #   $(call synth_summary,OUT_DIR,EXIT_CODE,TOP)
 synth_summary = python3 -B tools/synth_summary.py $(1) --exit-code $(2) --top $(3) \
   --flop-limit $(SYNTH_FLOP_LIMIT)
+
+# Synthesis of one unit for its layout, by tools/synth.tcl with the settings
+# of syn/syn.mk and the unit's own SDC. The steps that the equivalence check
+# reads go to OUT_DIR/stages.
+#   $(call synth_unit_run,TOP,SDC,OUT_DIR,THREADS)
+synth_unit_run = gatesyn --run-record $(3)/record.json tools/synth.tcl top=$(1) out=$(3) \
+  sdc=$(2) threads=$(4) memory_limit=$(SYNTH_MEMORY_LIMIT) stages=$(3)/stages \
+  "defines=$(SYNTH_DEFINES)" "lists=$(RTL_F) $(SYNTH_MACRO_F)" "libs=$(SYNTH_LIBS)" \
+  "lefs=$(SYNTH_LEFS)" "dont_use=$(SYNTH_DONT_USE)" "build_period=$(SYNTH_BUILD_PERIOD)"
+
+# The router under OpenROAD-flow-scripts: the flow's make variable that names
+# its executable
+PNR_NAME := laypnr
+pnr_flow_exe = OPENROAD_EXE=$$(command -v $(PNR_NAME))
+
+# Equivalence of a routed netlist to the RTL of its unit. tools/equiv.py
+# writes the reference and the job, runs the check in DIR and writes one
+# result line to DIR/result.txt. It exits 0 only on a proof.
+#   $(call equiv_run,TOP,NETLIST,SYNTH_OUT_DIR,DIR,CLOCKS)
+equiv_run = python3 -B tools/equiv.py --top $(1) --netlist $(2) --stages $(3)/stages --dir $(4) \
+  --clocks "$(5)" --libs "$(SYNTH_LIBS)" --define $(SYNTH_DEFINES) --lists "$(RTL_F) $(SYNTH_MACRO_F)" \
+  --threads $(EQUIV_THREADS) --wall $(EQUIV_WALL)
+EQUIV_THREADS ?= 2
+EQUIV_WALL ?= 1800
