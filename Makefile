@@ -134,7 +134,7 @@ outcome = ok=0; \
   elif [ $$rc != 0 ]; then why="(exit $$rc, see $(1))"; \
   else ok=1; fi
 
-.PHONY: all lint lint-rtl lint-sim test test-full test-long synth ram-views target3 target4 full-load carrier-study test-results elab mutants mutants-draw mutants-prove \
+.PHONY: all lint lint-rtl lint-sim test test-full test-long synth pnr gate-sim ram-views target3 target4 full-load carrier-study test-results elab mutants mutants-draw mutants-prove \
   dpi-lib model-tests sim-elab unit-elab sim-one tool-names tool-versions clean FORCE
 
 all: lint test elab
@@ -193,6 +193,9 @@ synth:
 	@rc=0; $(call synth_run,$(TOP),$(RTL_F) $(SYNTH_MACRO_F),$(BUILD)/synth) \
 	  > $(BUILD)/synth/synth.log 2>&1 || rc=$$?; \
 	$(call synth_summary,$(BUILD)/synth,$$rc,$(TOP))
+
+# Layout of the units, summary in $(BUILD)/pnr/summary.txt
+include syn/pnr/pnr.mk
 
 # The macro view of the RAM wrappers against their flop model, in both
 # simulators
