@@ -29,5 +29,6 @@ export PLACE_DENSITY_LB_ADDON = 0.20
 export TNS_END_PERCENT = 100
 
 # Hooks
+export POST_MACRO_PLACE_TCL = $(PNR_DIR)/macro_grid.tcl
 export PRE_CTS_TCL = $(PNR_DIR)/reset_delays.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/unit_report.tcl
