@@ -77,3 +77,7 @@ equiv_run = python3 -B tools/equiv.py --top $(1) --netlist $(2) --stages $(3)/st
   --threads $(EQUIV_THREADS) --wall $(EQUIV_WALL)
 EQUIV_THREADS ?= 2
 EQUIV_WALL ?= 1800
+
+# A netlist in the simulator: the cell models' timing checks are left out,
+# and the run starts from unknown values
+sim_netlist_opts = -nospecify
