@@ -197,6 +197,41 @@ synth:
 # Layout of the units, summary in $(BUILD)/pnr/summary.txt
 include syn/pnr/pnr.mk
 
+# The synthesized netlist of make synth in the simulator, from unknown values:
+# out of reset every control output must be known, and a short AXI4-Lite test
+# must pass. The same testbench runs first on the RTL, so that a fault of the
+# testbench is told apart from one of the netlist.
+GATE_TB := syn/gate/lnt_gate_tb.sv
+GATE_TB_TOP := lnt_gate_tb
+GATE_PKG := rtl/lnt_pkg.sv
+GATE_NETLIST ?= $(BUILD)/synth/$(TOP).v
+GATE_CELL_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
+  $(ASAP7_DIR)/verilog/stdcell/empty.v
+GATE_TIMEOUT ?= 3600
+
+gate-sim:
+	@mkdir -p $(BUILD)/gate_sim
+	@rm -f $(BUILD)/gate_sim/*.status
+	@if [ ! -f $(GATE_NETLIST) ]; then \
+	  echo "FAIL  gate-sim: no netlist $(GATE_NETLIST) (make synth writes it)"; exit 1; fi
+	@echo "simulator: gate_axil on the RTL"
+	@rc=0; timeout $(TEST_TIMEOUT) $(call sim_run,-f $(RTL_F) $(GATE_TB) $(call sim_timescale,$(TIMESCALE)),\
+	  $(GATE_TB_TOP),$(SEED),$(BUILD)/gate_sim/rtl.status,) > $(BUILD)/gate_sim/rtl.log 2>&1 || rc=$$?; \
+	if [ $$rc = 0 ] && $(call sim_clean,$(BUILD)/gate_sim/rtl.status) && \
+	    $(call tb_passed,gate_axil,$(BUILD)/gate_sim/rtl.log); then echo "PASS  gate-sim gate_axil on the RTL"; \
+	else echo "FAIL  gate-sim gate_axil on the RTL (exit $$rc, see $(BUILD)/gate_sim/rtl.log)"; exit 1; fi
+	@echo "simulator: gate_axil on $(GATE_NETLIST)"
+	@rc=0; start=$$(date +%s); \
+	timeout $(GATE_TIMEOUT) $(call sim_run,$(GATE_PKG) $(GATE_NETLIST) $(GATE_CELL_MODELS) $(SYNTH_MACRO_MODELS) \
+	  $(GATE_TB) $(call sim_timescale,$(TIMESCALE)) $(sim_netlist_opts),$(GATE_TB_TOP),$(SEED),\
+	  $(BUILD)/gate_sim/netlist.status,) > $(BUILD)/gate_sim/netlist.log 2>&1 || rc=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if [ $$rc = 0 ] && $(call sim_clean,$(BUILD)/gate_sim/netlist.status) && \
+	    $(call tb_passed,gate_axil,$(BUILD)/gate_sim/netlist.log); then \
+	  echo "PASS  gate-sim gate_axil on the netlist ($$seconds s)"; \
+	else echo "FAIL  gate-sim gate_axil on the netlist (exit $$rc after $$seconds s, see $(BUILD)/gate_sim/netlist.log)"; \
+	  exit 1; fi
+
 # The macro view of the RAM wrappers against their flop model, in both
 # simulators
 RAM_VIEW_F := syn/test/ram_view.f
