@@ -119,7 +119,7 @@ def summarize(build, unit, clocks):
     reports = folder / "flow" / "reports" / PLATFORM / unit / VARIANT
     for step in FLOW_STEPS:
         if not (logs / f"{step}.log").is_file():
-            raise ReportError(f"missing log of step {step}")
+            raise ReportError("; ".join(faults + [f"missing log of step {step}"]))
 
     area = read_metric(logs / "6_report.json", "finish__design__instance__area")
     utilization = read_metric(logs / "6_report.json", "finish__design__instance__utilization")
