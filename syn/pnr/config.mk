@@ -28,8 +28,8 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY_LB_ADDON = 0.20
 export TNS_END_PERCENT = 100
 
-# Hold is repaired to 10 ps above zero, because a repair to zero at the slow
-# corner left lnt_loop 0.5 ps short at the fast corner after extraction
+# Hold is repaired to 10 ps above zero, because a repair to zero left
+# lnt_loop 0.5 ps short at the fast corner after extraction
 export HOLD_SLACK_MARGIN = 10
 
 # Hooks
