@@ -32,6 +32,11 @@ export TNS_END_PERCENT = 100
 # lnt_loop 0.5 ps short at the fast corner after extraction
 export HOLD_SLACK_MARGIN = 10
 
+# Setup is repaired to 20 ps above zero, because the hold buffers of that
+# margin on the input ports left lnt_meas 4.8 ps short of setup at the slow
+# corner on a port path into a 32-bit subtraction
+export SETUP_SLACK_MARGIN = 20
+
 # Hooks
 export POST_MACRO_PLACE_TCL = $(PNR_DIR)/macro_grid.tcl
 export PRE_CTS_TCL = $(PNR_DIR)/reset_delays.tcl
