@@ -9,11 +9,9 @@ import sys
 
 import mutant_tree as tree
 
-# Rows per unit: three for each of the first six units, two for the six after
-# them, 30 in all
+# Rows per unit: three for each of the twelve units. The six units after
+# lnt_dump were drawn with two rows at first and got their third later.
 PER_UNIT = 3
-PER_UNIT_LATER = 2
-LATER_UNITS = ("lnt_disc", "lnt_loop", "lnt_chan_seq", "lnt_meas", "lnt_dma", "lnt_acq")
 SEED = "lenticular-gnss-mutants"
 
 # Files of each unit, with the test that exercises each file best. The shared
@@ -65,7 +63,7 @@ UNITS = {
         ("rtl/lnt_dma*.sv", "dma_resp_err"),
     ],
     "lnt_acq": [
-        ("rtl/lnt_acq*.sv", "acq_unit"),
+        ("rtl/lnt_acq*.sv", "acq_host"),
     ],
 }
 
@@ -285,7 +283,7 @@ def draw_unit(unit, rows, folder):
     if not files:
         sys.exit(f"draw: no RTL files of {unit} yet")
     have = [row for row in rows if row["unit"] == unit]
-    need = (PER_UNIT_LATER if unit in LATER_UNITS else PER_UNIT) - len(have)
+    need = PER_UNIT - len(have)
     if need <= 0:
         print(f"draw: {unit} already has {len(have)} rows")
         return []
