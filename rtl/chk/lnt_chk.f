@@ -29,3 +29,9 @@ rtl/chk/lnt_bind_meas.sv
 rtl/chk/lnt_bind_dma.sv
 rtl/chk/lnt_bind_chan_seq_handoff.sv
 rtl/chk/lnt_bind_acq.sv
+rtl/chk/lnt_nco_once_chk.sv
+rtl/chk/lnt_chan_seq_cov.sv
+rtl/chk/lnt_nco_cov.sv
+rtl/chk/lnt_dma_cov.sv
+rtl/chk/lnt_bind_cov.sv
+rtl/chk/lnt_bind_chan_seq_cov.sv

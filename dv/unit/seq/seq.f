@@ -26,4 +26,6 @@ rtl/chk/lnt_chan_seq_handoff_chk.sv
 rtl/chk/lnt_chan_seq_chk.sv
 rtl/chk/lnt_bind_chan_seq.sv
 rtl/chk/lnt_bind_chan_seq_handoff.sv
+rtl/chk/lnt_chan_seq_cov.sv
+rtl/chk/lnt_bind_chan_seq_cov.sv
 dv/unit/seq/lnt_seq_tb.sv
