@@ -135,7 +135,7 @@ outcome = ok=0; \
   else ok=1; fi
 
 .PHONY: all lint lint-rtl lint-sim test test-full test-long synth ram-views target3 target4 full-load carrier-study test-results elab mutants mutants-draw mutants-prove \
-  dpi-lib model-tests sim-elab unit-elab sim-one tool-names tool-versions clean FORCE
+  dpi-lib model-tests sim-elab unit-elab sim-one tool-names tool-versions clean coverage formal FORCE
 
 all: lint test elab
 
@@ -397,6 +397,80 @@ $(BUILD)/test/unit-verilator/%_unit.result: $(BUILD)/unit/%_unit/verilator/build
 	    ok=0; why="(no clean finish, see $(@:.result=.log))"; fi; \
 	fi; \
 	$(call verdict,verilator,$*_unit) > $@
+
+# Coverage
+
+# Line and branch coverage of the RTL, with the checkers' covergroups, over the
+# Verilator tests of make test and the unit benches. The long tests are not run
+# here. Every run writes its own data file, and a failed or missing run fails
+# the target.
+COV_DIR := $(BUILD)/coverage
+COV_TIMEOUT ?= 3600
+COV_FLAGS := --coverage-line --coverage-user dv/cov/coverage.vlt
+COV_TOP_TESTS = $(TESTS)
+COV_RUNS = $(COV_TOP_TESTS) $(UNIT_TESTS)
+COV_DATS = $(COV_RUNS:%=$(COV_DIR)/dat/%.dat)
+COV_UNITS := lnt_smp_in lnt_regs lnt_nco lnt_code_mem lnt_corr lnt_dump lnt_disc lnt_loop lnt_chan_seq \
+  lnt_meas lnt_dma lnt_acq
+cov_build = $(if $(filter %_unit,$(1)),$(COV_DIR)/unit/$(1),$(COV_DIR)/top)
+cov_bin = $(if $(filter %_unit,$(1)),$(COV_DIR)/unit/$(1)/V$(call unit_top,$(1)),$(COV_DIR)/top/V$(TB_TOP))
+
+coverage: $(COV_DIR)/top/build.ok $(UNIT_TESTS:%=$(COV_DIR)/unit/%/build.ok) $(COV_DATS)
+	@$(PYTHON) dv/cov/report.py merge --runs "$(COV_RUNS)" --dir $(COV_DIR)
+	@$(PYTHON) dv/cov/report.py check --units "$(COV_UNITS)" --dir $(COV_DIR) \
+	  --exclusions dv/cov/exclusions.txt --covergroups dv/cov/covergroups.txt --known $(KNOWN_ISSUES)
+
+$(COV_DIR)/top/build.ok: FORCE
+	@mkdir -p $(@D)
+	@echo "coverage: build"
+	@if { $(VERILATOR) $(VL_COMMON) $(COV_FLAGS) --top-module $(TB_TOP) -Mdir $(@D) $(SIM_RTL) \
+	    $(abspath $(MODEL_SRC) $(TB_CPP)) && $(call vl_compile,$(@D),$(TB_TOP)); } > $(@D)/build.log 2>&1; \
+	  then touch $@; else rm -f $@; fi
+
+$(COV_DIR)/unit/%/build.ok: FORCE
+	@mkdir -p $(@D)
+	@echo "coverage: build $*"
+	@if { $(VERILATOR) $(VL_COMMON) $(COV_FLAGS) --top-module $(call unit_top,$*) -Mdir $(@D) \
+	    -f $(call unit_dir,$*)/$(patsubst %_unit,%,$*).f $(call unit_cpp,$*) && \
+	    $(call vl_compile,$(@D),$(call unit_top,$*)); } > $(@D)/build.log 2>&1; \
+	  then touch $@; else rm -f $@; fi
+
+$(foreach run,$(COV_RUNS),$(eval $(COV_DIR)/dat/$(run).dat: $(call cov_build,$(run))/build.ok))
+
+# A run that does not pass leaves a .fail file beside its log. Its data file
+# is kept if it was written, and the report accepts it only for a test of the
+# known issues list.
+$(COV_DIR)/dat/%.dat:
+	@mkdir -p $(@D)
+	@rm -f $@ $@.part $(@:.dat=.fail)
+	@echo "coverage: $*"
+	@rc=0; timeout $(COV_TIMEOUT) $(call cov_bin,$*) $(if $(filter %_unit,$*),,+test=$*) +seed=$(SEED) \
+	    $(if $(filter random_init,$*),+verilator+rand+reset+2 +verilator+seed+$(RANDOM_INIT_SEED)) \
+	    +verilator+coverage+file+$@.part > $(@:.dat=.log) 2>&1 || rc=$$?; \
+	  if [ -s $@.part ]; then mv $@.part $@; fi; \
+	  if ! { [ $$rc = 0 ] && grep -q 'Verilog \$$finish' $(@:.dat=.log) && \
+	      $(call tb_passed,$*,$(@:.dat=.log)); }; then echo "exit $$rc" > $(@:.dat=.fail); fi
+
+
+# Formal
+
+# SymbiYosys proofs in dv/formal, one task of each .sby file. The target
+# passes only when every proof ends in PASS.
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_TIMEOUT ?= 1800
+FORMAL_PROOFS := nco_once:prove
+
+formal:
+	@mkdir -p $(FORMAL_DIR)
+	@rc=0; for proof in $(FORMAL_PROOFS); do \
+	  file=$${proof%%:*}; task=$${proof##*:}; \
+	  start=$$(date +%s); \
+	  ( cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(FORMAL_DIR))/$$file-$$task \
+	    $$file.sby $$task ) > $(FORMAL_DIR)/$$file-$$task.log 2>&1; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  if [ -f $(FORMAL_DIR)/$$file-$$task/PASS ]; then echo "PASS  formal $$file $$task ($$seconds s)"; \
+	  else echo "FAIL  formal $$file $$task ($$seconds s, see $(FORMAL_DIR)/$$file-$$task.log)"; rc=1; fi; \
+	done; exit $$rc
 
 # Synthesis lint of the shipped RTL
 
