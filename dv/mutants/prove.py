@@ -15,6 +15,7 @@ import mutant_tree as tree
 SIMPLE_SEQ = 2
 INDUCTION_DEPTH = 4
 MAX_ROUNDS = 8
+HARNESS_DIR = tree.ROOT / "dv" / "mutants" / "proofs"
 
 EQUIV_MODEL = f"""\
 read_rtlil pair.il
@@ -158,12 +159,73 @@ def run_sby(folder, timeout):
     return winner
 
 
-def prove(row, build, timeout):
+def harness_sby(row, files, top):
+    reads = " ".join(files)
+    listed = "".join(f"{name}\n" for name in files)
+    return f"""\
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL {reads} --top {top}
+prep -top {top}
+
+[files]
+{listed}"""
+
+
+def prove_in_harness(row, build, timeout):
+    """Proof of a mutant in the harness dv/mutants/proofs/ID.sv, which holds
+    the gold module and its mutated copy, renamed with the suffix _gate, side
+    by side under shared inputs and asserts what their readers see."""
     folder = build / row["id"]
     tree.make_tree(folder)
     if tree.apply(folder, row) is None:
         return "line gone"
-    unit = row["unit"]
+    module = Path(row["file"]).stem
+    gate = folder / f"{module}_gate.sv"
+    text = (folder / row["file"]).read_text()
+    renamed = re.sub(rf"^module {module}\b", f"module {module}_gate", text, count=1, flags=re.M)
+    if renamed == text:
+        return f"module {module} not found in {row['file']}"
+    gate.write_text(renamed)
+    harness = HARNESS_DIR / f"{row['id']}.sv"
+    files = [str(tree.ROOT / line) for line in (tree.ROOT / "rtl" / "lnt.f").read_text().split()]
+    files += [str(gate), str(harness)]
+    proof = folder / "harness"
+    proof.mkdir()
+    (proof / "prove.sby").write_text(harness_sby(row, files, f"{row['id']}_pair"))
+    try:
+        subprocess.run(["sby", "-f", "prove.sby"], cwd=proof, stdout=subprocess.DEVNULL,
+                       stderr=subprocess.DEVNULL, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "not proved (time-out)"
+    if (proof / "prove" / "PASS").exists():
+        return f"proved by abc pdr in {harness.relative_to(tree.ROOT)}"
+    return "not proved"
+
+
+def prove(row, build, timeout):
+    if (HARNESS_DIR / f"{row['id']}.sv").exists():
+        return prove_in_harness(row, build, timeout)
+    # The mutated module alone first. Its equivalence holds wherever it is
+    # instantiated, and the unit is tried only when the module does not prove.
+    module = Path(row["file"]).stem
+    if module != row["unit"] and re.search(rf"^module {module}\b", (tree.ROOT / row["file"]).read_text(), re.M):
+        outcome = prove_scope(row, build, timeout, module)
+        if outcome.startswith("proved"):
+            return outcome + f" on {module}"
+    return prove_scope(row, build, timeout, row["unit"])
+
+
+def prove_scope(row, build, timeout, unit):
+    folder = build / row["id"]
+    tree.make_tree(folder)
+    if tree.apply(folder, row) is None:
+        return "line gone"
 
     # Gold and gate are read into separate designs, so the mutated module keeps its name
     gold = file_list(tree.ROOT, folder, "gold")
