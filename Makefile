@@ -418,7 +418,8 @@ cov_bin = $(if $(filter %_unit,$(1)),$(COV_DIR)/unit/$(1)/V$(call unit_top,$(1))
 coverage: $(COV_DIR)/top/build.ok $(UNIT_TESTS:%=$(COV_DIR)/unit/%/build.ok) $(COV_DATS)
 	@$(PYTHON) dv/cov/report.py merge --runs "$(COV_RUNS)" --dir $(COV_DIR)
 	@$(PYTHON) dv/cov/report.py check --units "$(COV_UNITS)" --dir $(COV_DIR) \
-	  --exclusions dv/cov/exclusions.txt --covergroups dv/cov/covergroups.txt --known $(KNOWN_ISSUES)
+	  --exclusions dv/cov/exclusions.txt --covergroups dv/cov/covergroups.txt --known $(KNOWN_ISSUES) \
+	  --runs "$(COV_RUNS)"
 
 $(COV_DIR)/top/build.ok: FORCE
 	@mkdir -p $(@D)
@@ -458,7 +459,7 @@ $(COV_DIR)/dat/%.dat:
 # passes only when every proof ends in PASS.
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 1800
-FORMAL_PROOFS := nco_once:prove
+FORMAL_PROOFS := nco_once:writes nco_once:delivery
 
 formal:
 	@mkdir -p $(FORMAL_DIR)

@@ -170,13 +170,19 @@ module lnt_nco_once_chk
     end
   end
 
+  // The proof takes the delivery and the context writes as separate jobs,
+  // which leave out the other group with these defines
   always_ff @(posedge clk) begin
     if (rst_n && live_q) begin
+`ifndef LNT_ONCE_NO_DELIVERY
       assert (once_ok == '1);
       assert (start_ok == '1);
       assert (record_ok == '1);
+`endif
+`ifndef LNT_ONCE_NO_WRITES
       assert (replace_ok == '1);
       assert (port_ok == '1);
+`endif
     end
   end
 
