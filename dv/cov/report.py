@@ -29,6 +29,8 @@ UNITS = {
     "shared": ["lnt_ram_*.sv", "lnt_sync.sv", "lnt_pkg.sv", "lnt_top.sv", "*_if.sv"],
 }
 TARGET = 90.0
+# A reason that starts with this takes its points out of the figures
+EXCLUDED = "Excluded:"
 
 POINT = re.compile(r"^([-+])(\d{6,})  point: type=(\w+) comment=(\S*) hier=(\S+)$")
 SOURCE = re.compile(r"^([ %~])(\d{6,}) (.*)$|^ {8}(.*)$|^$")
@@ -186,12 +188,16 @@ def check(args):
         else:
             print(f"FAIL  coverage run {name} (no data file, see {log})")
             ok = False
+    runs = args.runs.split()
     for path in sorted((folder / "dat").glob("*.fail")):
         name = path.stem
-        if name in missing:
+        if name in missing or name not in runs:
             continue
         if name in known:
             print(f"KNOWN coverage run {name} did not pass (known issue), its data is counted")
+        elif not (folder / "dat" / (name + ".dat")).exists():
+            print(f"FAIL  coverage run {name} did not pass and wrote no data ({path.read_text().strip()})")
+            ok = False
         else:
             print(f"FAIL  coverage run {name} did not pass ({path.read_text().strip()}, see {path.with_suffix('.log')})")
             ok = False
@@ -246,7 +252,8 @@ def check(args):
         reasons = [e for e in exclusions if e[0] == name and e[1] <= number <= e[2]]
         if reasons:
             used.add(reasons[0][4])
-            totals[unit][kind][2] += 1
+            if reasons[0][3].startswith(EXCLUDED):
+                totals[unit][kind][2] += 1
             report.append(f"{name}:{number} {kind} {comment}".rstrip() + f": {reasons[0][3]}")
         else:
             report.append(f"{name}:{number} {kind} {comment}".rstrip() + ": NO REASON")
@@ -256,7 +263,9 @@ def check(args):
         if entry[4] not in used:
             print(f"note  coverage: exclusion line {entry[4]} ({entry[0]}:{entry[1]}) matches no uncovered point")
 
-    print(f"{'unit':14} {'lines':>16} {'branches':>16}")
+    # The target applies to the points left once the excluded ones are taken
+    # out; the raw share counts every point
+    print(f"{'unit':14} {'lines':>22} {'raw':>7} {'branches':>22} {'raw':>7}")
     for unit in args.units.split() + ["shared"]:
         if unit not in totals:
             print(f"FAIL  coverage: unknown unit {unit}")
@@ -264,17 +273,20 @@ def check(args):
             continue
         cells = []
         for kind in ("line", "branch"):
-            total, hit, _ = totals[unit][kind]
-            if total == 0:
-                cells.append(f"{'no points':>16}")
+            total, hit, excluded = totals[unit][kind]
+            if total - excluded <= 0:
+                cells.append(f"{'no points':>30}")
                 print(f"FAIL  coverage: {unit} has no {kind} points")
                 ok = False
                 continue
-            share = 100.0 * hit / total
-            cells.append(f"{share:6.1f}% {hit:4}/{total:<4}")
+            share = 100.0 * hit / (total - excluded)
+            raw = 100.0 * hit / total
+            mark = "" if share >= TARGET else " <"
+            cells.append(f"{share:6.1f}% {hit:4}/{total - excluded:<4}{excluded:4}x {raw:6.1f}%{mark}")
             if share < TARGET:
                 ok = False
-        print(f"{unit:14} {cells[0]:>16} {cells[1]:>16}")
+        print(f"{unit:14} {cells[0]:>30} {cells[1]:>30}")
+    print(f"(hit/counted, then the excluded points, x, and the share of all points; target {TARGET:.0f}%)")
     print(f"uncovered points: {len(report)}, without a reason: {unreasoned} (list in {folder / 'uncovered.txt'})")
     if unreasoned:
         ok = False
@@ -312,6 +324,7 @@ def main():
     two.add_argument("--exclusions", required=True)
     two.add_argument("--covergroups", required=True)
     two.add_argument("--known", required=True, help="known issues list")
+    two.add_argument("--runs", required=True, help="runs of this report")
     args = parser.parse_args()
     if args.command == "merge":
         merge(args)
