@@ -222,6 +222,9 @@ class SampleSide {
  public:
   explicit SampleSide(uint64_t seed);
   void set_drift(unsigned amplitude_ps, unsigned step_ps);
+  // The next edges come this far apart instead, after any forced before
+  void force_period(uint32_t period_ps, unsigned edges) { forced_.emplace_back(period_ps, edges); }
+  bool period_forced() const { return !forced_.empty(); }
   uint32_t start_phase();
   uint32_t next_period();
   void set_source(const SourceConfig &config, uint64_t seed);
@@ -253,6 +256,7 @@ class SampleSide {
   unsigned drift_amplitude_ = 0;
   unsigned drift_step_ = 0;
   int drift_direction_ = 1;
+  std::deque<std::pair<uint32_t, unsigned>> forced_;
   uint64_t edge_count_ = 0;
   bool rst_seen_ = false;
   bool rst_driven_ = false;
@@ -298,6 +302,9 @@ class StreamChecker {
   void deliver(const Delivered &sample);
   void core_reset(uint64_t time_ps, Cycle cycle);
   void sample_reset(uint32_t segment, bool gap_expected);
+  // While on, every sample with the gap flag may follow lost captures, and
+  // the checker aligns again from it (a FIFO overflow)
+  void allow_overflow(bool on) { overflow_ok_ = on; }
   void add_write(uint32_t addr, uint32_t value, Cycle accept);
   void write_done(Cycle done);
   bool locked() const { return state_ == State::kLocked && !resync_armed_; }
@@ -372,6 +379,7 @@ class StreamChecker {
   State state_ = State::kSync;
   bool resync_armed_ = false;
   bool lenient_ = false;
+  bool overflow_ok_ = false;
   bool sync_gap_ = false;
   uint64_t sync_after_ps_ = 0;
   uint32_t sync_segment_ = 0;

@@ -19,6 +19,11 @@ uint32_t SampleSide::start_phase() { return 1 + uint32_t(rng_.below(kCorePeriodP
 // The phase moves one way at a random rate and turns at the limits, so the
 // sample edge sweeps across the core cycle while the mean period stays exact.
 uint32_t SampleSide::next_period() {
+  if (!forced_.empty()) {
+    const uint32_t period = forced_.front().first;
+    if (--forced_.front().second == 0) forced_.pop_front();
+    return period;
+  }
   int64_t step = 0;
   if (drift_step_ != 0) {
     step = drift_direction_ * int64_t(rng_.below(drift_step_ + 1));
@@ -217,6 +222,17 @@ bool StreamChecker::same_state(const Candidate &a, const Candidate &b) {
 
 void StreamChecker::deliver(const Delivered &sample) {
   ++delivered_;
+  if (overflow_ok_ && sample.gap && !lenient_) {
+    // Samples between two gaps are aligned on their own, however few
+    if (state_ == State::kSync && !sync_buffer_.empty()) try_sync();
+    state_ = State::kSync;
+    resync_armed_ = false;
+    sync_gap_ = true;
+    sync_segment_ = locked_segment_;
+    sync_from_ = next_capture_;
+    sync_buffer_.assign(1, sample);
+    return;
+  }
   if (state_ == State::kSync) {
     sync_buffer_.push_back(sample);
     if (sync_buffer_.size() >= kSyncLength) try_sync();
