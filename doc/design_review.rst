@@ -158,7 +158,8 @@ plan.
      - Minor
      - The B1I spacing range is 1/16 to 1.5 chips.
      - axil (register limits), spacing_limits (dumps at both ends of both
-       ranges). Tracking at the ends waits for the loops.
+       ranges), spacing_track (closed-loop tracking at 1/16 and 24/16 B1I chip
+       and at 1/16 and 8/16 B1C chip, every record matching the replay)
    * - R15. 24 channels that lose lock together meet a 4-entry acquisition
        queue.
      - Minor
@@ -221,8 +222,11 @@ plan.
        entries, addressed with a specified per-channel LFSR dither that
        spreads over two table steps. The model uses the same table and dither.
      - zero_doppler (dumps at 0 Hz apparent B1C Doppler bit-exact to the
-       model) and make carrier-study (parked-carrier bias at most 0.002
-       cycle; the 0 Hz rows of target 3 in closed loop: ratio 1.03 at
+       model), zero_doppler_loop (make test-long, joint mode in closed loop at
+       0 Hz with the carrier started 0.06 cycle off. Its simulator run gives a
+       mean combined delay error of -0.004 T_s over the last 50 epochs,
+       against T_s/32) and make carrier-study (parked-carrier bias at most
+       0.002 cycle; the 0 Hz rows of target 3 in closed loop: ratio 1.03 at
        40 dB-Hz and 1 ms, 1.36 at 50 dB-Hz, against 1.10)
    * - S2. A B1C pilot E-L spacing of 12/16 chip puts E and L at plus and minus
        3/8 chip, beyond the BOC(1,1) zeros at 1/3 chip. The DLL can then settle

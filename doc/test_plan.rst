@@ -118,7 +118,9 @@ The test is chosen with +test=NAME and seeded with +seed=N. All randomness is
 drawn in C++ from that seed. A mismatch raises $error, a test ends with a PASS
 or FAIL line and $finish, and a cycle watchdog ends a hung test with $fatal.
 clk_core runs at 400 MHz and clk_smp at exactly a tenth of it on average, with
-a slowly wandering phase. The bench makes no use of the DUT's initial values.
+a slowly wandering phase. A test can force a run of sample periods, which
+fifo_overflow uses to overflow the sample FIFO. The bench makes no use of the
+DUT's initial values.
 
 Only imported DPI-C functions are used, with no exported time-consuming tasks,
 so the same bench runs in the team simulator and in Verilator. Tests marked
@@ -265,10 +267,37 @@ These tests exist and are listed in the testbench's test list.
        ACQ_DONE is checked by acq_host. FIFO_OVERFLOW, CHIP_UNDERRUN,
        PSUM_OVERFLOW, DUMPQ_OVERFLOW and LATE_UPDATE have no event this test
        can cause and must stay at zero
+   * - counter_race
+     - BLANKED counting once a round, with every sample blanked. A write of
+       one to its IRQ_STATUS bit is taken at each of the ten cycles of the
+       round: exactly one of them leaves irq high (the bit set in the cycle
+       of its clear stays set), and each later one drops irq for one cycle
+       less. A clear of the counter at each cycle of the round, read a fixed
+       time after the same sample: the count drops by one only for clears
+       after that coincident cycle, so the increment in the cycle of the clear
+       is kept. The counter part assumes that a counter clear lands as many
+       cycles after its handshake as a clear of IRQ_STATUS, which the ports do
+       not show
+   * - fifo_overflow
+     - 24 sample edges 1 ns apart, faster than the core's rounds, then slow
+       edges that drain the FIFO, while two channels in manual operation write
+       measurement and dump records. Every sample delivered with the gap flag
+       counts once in FIFO_OVERFLOW and in SAMPLE_GAP, both status bits and
+       irq are set, each sample after a gap is the capture that followed the
+       lost ones, and measurement records carry GAP until the bit is cleared.
+       After the clear nothing counts again and the records stay bit-exact
 
 reset_core_dma repeats the core reset with DMA bursts in flight, and
 reset_smp_tracking and reset_core_tracking repeat both resets with channels
 tracking.
+
+No event at the ports can cause a chip underrun. The code phase advances by at
+most one tick a sample, a start fills the prefetch buffers before its start
+sample, and refills go first on the code SRAM port. code_mem_unit drives the
+underrun path of lnt_code_mem alone (a jump ahead, a step back and a jump at
+the start) and checks the flag and the repeated chip. The CHIP_UNDERRUN
+counter, its status bit and irq, and the UNDERRUN flag of the dump record are
+not checked at the top level.
 
 Correlator path
 ---------------
@@ -318,6 +347,20 @@ counters at the end.
    * - zero_doppler
      - A joint-mode channel at 0 Hz apparent B1C Doppler, with the dither of
        S1 in the carrier tables
+   * - code_write_live
+     - Words of the B1I and pilot codes inverted while legacy, pilot and joint
+       channels use them, four whose first chip lies 40 to 72 chips ahead of
+       every replica and four that end 3 to 35 chips behind them. By the
+       prefetch rule these change over exactly, so every integration matches
+       the model with the write applied. A word inside the 32-chip buffer
+       changes over at a chip the specification leaves open, and is not
+       written
+   * - corr_smp_formats
+     - Every sample width from 2 to 8 bits in two's complement and
+       sign-magnitude, with the source quantized to it and random upper bits.
+       A legacy, a pilot and a joint channel run for an epoch at each format,
+       every sample is checked against the sample-path model and every
+       integration against the correlator model
 
 Closed loop and DMA
 -------------------
@@ -342,6 +385,29 @@ not been run since.
    * - loop_b1c_lock
      - The same run to PLL lock declared, at +200 Hz and -200 Hz (long, in
        make test-long)
+   * - spacing_track
+     - Legacy B1I channels at E-L spacings of 1/16 and 24/16 chip and B1C
+       pilot channels at 1/16 and 8/16 chip, each with profiles whose DLL gain
+       follows its spacing, tracked for 12 epochs in PULL_IN from handoffs
+       40 Hz and up to 0.1 tick off (0.012 and 0.025 tick at 1/16 chip).
+       Every record matches the replay, and at the end the carrier is within
+       92% of the handoff error and the code within 0.06 tick of the signal
+       (R14)
+   * - b1i_doppler_ends
+     - Legacy B1I at +49.9 kHz and -49.9 kHz apparent Doppler, each moving
+       outward at 300 Hz/s (about 6 g), tracked for 14 epochs in PULL_IN from
+       handoffs 40 Hz and 0.1 tick off, with the checks of spacing_track.
+       Joint mode at these Doppler values is not run yet
+   * - late_update
+     - Two pilot channels in closed loop with the integration output held
+       over two dumps. LATE_UPDATE counts exactly one late update per channel,
+       with its status bit and irq, DUMPQ_OVERFLOW stays at zero, nothing more
+       counts once the output flows, and every record matches the replay. The
+       specification gives a late update no record flag. Fails, a known
+       issue: LATE_UPDATE reads 2 as expected, but the one-record-per-channel
+       assertions of lnt_disc and lnt_chan_seq fail as the two queued
+       integrations of a channel follow each other, and one channel ends
+       60 Hz off after a 40 Hz handoff
    * - loop_stall
      - The run at -200 Hz with all 24 channels running and AXI stalls of up
        to 800 cycles, no record lost (long, R20)
@@ -456,6 +522,11 @@ These tests exist and run in make test, in the team simulator only.
        straddling word 2048, all read back, and two B1C pilot channels on
        entries 62 and 27 bit-exact to the model across a secondary chip edge
        (R16)
+   * - acq_edge_bins
+     - Host searches of the two outermost 500 Hz bins at each end of a grid
+       from -50 kHz to +50 kHz, with B1I at -49.9 kHz and at +49.9 kHz, and
+       of the +50 kHz bin alone with B1C at +49.9 kHz. Each result matches the
+       acquisition model, and a detection lies within a bin of the truth
 
 Modes in closed loop
 --------------------
@@ -507,6 +578,16 @@ the place of the mode_sweep test of the earlier plan.
      - Mode 5 to COHERENT, a 35 dB drop of B1I power long enough to lose the
        subcarrier, FALLBACK and a retry back to COHERENT without code or
        carrier loss. Fails, a known issue: SC_LOCKED stays set after the drop
+   * - zero_doppler_loop
+     - Joint mode at 0 Hz apparent B1C Doppler and 50 dB-Hz with 1 ms
+       integration, started on the true words with the B1C carrier 0.06 cycle
+       ahead of the true phase. The channel must reach COHERENT, and over the
+       last 50 epochs of a run of at least 100 the mean combined delay error
+       must be below T_s/32, with every record matching the replay (S1).
+       The simulator run of make build/test/sim/zero_doppler_loop.result
+       passes with a pull-in dwell of 20 epochs: COHERENT 73 epochs after the
+       start, a mean error of -0.004 T_s over 54 records and at most
+       0.019 T_s (49.5 million core cycles). Not run in Verilator yet
 
 Top-level tests, planned
 ------------------------
@@ -517,26 +598,12 @@ Top-level tests, planned
 
    * - Test
      - Checks
-   * - spacing_track
-     - Tracking at both ends of the B1I and B1C E-L spacing ranges (R14)
-   * - zero_doppler_loop
-     - Joint mode at 0 Hz apparent B1C Doppler, closed loop through the
-       correlators, with the B1C carrier started 0.06 cycle off the true phase
-       at 50 dB-Hz and 1 ms integration. After 100 epochs the mean combined
-       delay error over the last 50 epochs must be below T_s/32 (S1). The
-       carrier study measures the same case on the correlator model
-   * - code_write_live
-     - A host write to a code that a channel is using, with the outcome the
-       specification gives
    * - acq_handoff
      - A B1C acquisition on a narrow grid, its confirmation search and the
        handoff into tracking
    * - reacq_all
      - All channels lose lock at once and are all reacquired, on a narrow grid
        (R15)
-   * - counter_race
-     - A counter cleared while it increments, and an interrupt status bit set
-       in the cycle of its write-one-to-clear
 
 The sec_phase test of the earlier plan is not needed as a separate test:
 loop_unit checks the half-cycle correction of a negative wiped pilot sum and
