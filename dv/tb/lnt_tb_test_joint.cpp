@@ -31,6 +31,20 @@ constexpr double kCodeLimitTicks = 0.1;
 constexpr double kDelayLimitTs = 0.25;
 constexpr unsigned kCoherentEpochs = 10;
 
+// Subcarrier branch of the LOCK profile in mode 5. The B1I replica phase
+// against the B1C one is left anywhere by the start sample and the pull-in
+// code corrections, so SC_ENABLE may begin with e_s at the quarter-cycle edge
+// of the non-coherent discriminator. With a 10 Hz branch the C++ reference
+// channel then failed to hold SC_LOCKED within SEQ_DWELL_SC + SEQ_LOSS_COUNT
+// epochs in 38 of 100 random stimuli at 60 dB-Hz.
+constexpr double kScEnableHz = 25.0;
+
+// Epochs from the start sample to 10 epochs in COHERENT. The C++ reference
+// channel on these settings, at 60 dB-Hz from random start phases, entered
+// COHERENT within 120 epochs of the start in 999 of 1,000 stimuli (median 92),
+// and the other one fell back from SC_ENABLE.
+constexpr uint64_t kJointMaxEpochs = 150;
+
 struct ModeCase {
   unsigned mode = lnt::kModeB1cPilot;
   // NH phase from the host before the start, or found by bit sync
@@ -291,6 +305,13 @@ void run_mode(Bench &tb, const ModeCase &mc) {
   setup.profile_lock = kLockProfile;
   setup.profile_coherent = kCoherentProfile;
   write_mode_profiles(h, mc.mode, setup.spacing_b1i, setup.spacing_b1c, 2);
+  if (mc.mode == lnt::kModeJoint) {
+    LoopProfile lock;
+    lock.pll_hz = 30.0;
+    lock.dll_hz = 2.0;
+    lock.sc_hz = kScEnableHz;
+    h.write_profile(kLockProfile, lock, (32.0 - double(setup.spacing_b1i)) / 32.0);
+  }
   const SequencerPlan plan = mode_plan();
   h.write_sequencer(plan);
   tb.axi.aw_stall = StallConfig{2500, 800, 10};
@@ -452,10 +473,10 @@ LNT_TEST(joint_b1c_data_wrap, 50000000) {
 }
 
 // Mode 5 to COHERENT, with the combined delay valid in the records
-LNT_TEST(joint_coherent, 60000000) {
+LNT_TEST(joint_coherent, 70000000) {
   ModeCase mc;
   mc.mode = lnt::kModeJoint;
-  mc.max_epochs = 130;
+  mc.max_epochs = kJointMaxEpochs;
   run_mode(tb, mc);
 }
 
@@ -463,7 +484,7 @@ LNT_TEST(joint_coherent, 60000000) {
 LNT_TEST(joint_fallback, 130000000) {
   ModeCase mc;
   mc.mode = lnt::kModeJoint;
-  mc.max_epochs = 130;
+  mc.max_epochs = kJointMaxEpochs;
   mc.fallback = ModeCase::Fallback::kThreshold;
   run_mode(tb, mc);
 }
@@ -472,7 +493,7 @@ LNT_TEST(joint_fallback, 130000000) {
 LNT_TEST(joint_b1i_loss, 100000000) {
   ModeCase mc;
   mc.mode = lnt::kModeJoint;
-  mc.max_epochs = 130;
+  mc.max_epochs = kJointMaxEpochs;
   mc.fallback = ModeCase::Fallback::kB1iPower;
   run_mode(tb, mc);
 }
