@@ -1120,6 +1120,9 @@ struct Bench {
   void test_throughput();
   void test_modes();
   void test_sequencer();
+  void set_dwells(unsigned dwell_pll, unsigned loss_count, unsigned dwell_sc, unsigned ambig_epochs,
+                  unsigned fallback_dwell);
+  void test_subcarrier_edge();
   void test_pull_in();
   void pull_in_trials(unsigned mode, double cn0, unsigned trials);
   void range_run(double cn0, unsigned epochs_per_intg, unsigned measure_epochs, struct JitterResult &result);
@@ -1495,6 +1498,105 @@ void Bench::test_sequencer() {
   write(LNT_SEQ_CH_EVENT_EN(c), 0);
 }
 
+void Bench::set_dwells(unsigned dwell_pll, unsigned loss_count, unsigned dwell_sc, unsigned ambig_epochs,
+                       unsigned fallback_dwell) {
+  write(LNT_SEQ_DWELL_PLL, dwell_pll);
+  write(LNT_SEQ_LOSS_COUNT, loss_count);
+  write(LNT_SEQ_DWELL_SC, dwell_sc);
+  write(LNT_SEQ_AMBIG_EPOCHS, ambig_epochs);
+  write(LNT_SEQ_FALLBACK_DWELL, fallback_dwell);
+  seq_settings.dwell_pll = dwell_pll;
+  seq_settings.loss_count = loss_count;
+  seq_settings.dwell_sc = dwell_sc;
+  seq_settings.ambig_epochs = ambig_epochs;
+  seq_settings.fallback_dwell = fallback_dwell;
+}
+
+// Mode 5 on the loops and dwells of the top-level joint tests (joint_coherent),
+// started with the B1I replica phase about a quarter cycle off the one the
+// subcarrier ties to the B1C phase and the code. SC_ENABLE then begins with
+// e_s near the edge of the non-coherent discriminator, the slowest start for
+// the subcarrier branch, and PLL_LOCK with the largest phase step when the PLL
+// moves from the B1I prompt to P_C. The channel must reach COHERENT without a
+// fallback within the epochs the joint tests allow.
+void Bench::test_subcarrier_edge() {
+  constexpr unsigned kChannel = 10;
+  constexpr double kCn0 = 60.0;
+  constexpr unsigned kEpochLimit = 140;
+  const double offsets[] = {0.23, -0.23, 0.25};
+  note("mode 5 at %.0f dB-Hz from the edge of the non-coherent subcarrier discriminator", kCn0);
+
+  const std::array<LoopProfile, lnt::kProfiles> saved_profiles = profiles;
+  const auto saved_bandwidths = bandwidths;
+  const lnt::SeqSettings saved_seq = seq_settings;
+  const lnt::DiscSettings saved_disc = disc_settings;
+
+  // Profiles 4 to 6 as the joint tests write them
+  lnt::LoopBandwidths pull;
+  pull.pll_hz = 40.0;
+  pull.pll_second_order = true;
+  pull.fll_hz = 15.0;
+  pull.fll_second_order = false;
+  pull.dll_hz = 5.0;
+  pull.pullin_log2 = 2;
+  pull.rounds = 1;
+  lnt::LoopBandwidths lock;
+  lock.pll_hz = 30.0;
+  lock.dll_hz = 2.0;
+  lock.sc_hz = 25.0;
+  lnt::LoopBandwidths coherent = lock;
+  coherent.sc_hz = 10.0;
+  const double gain = lnt::dll_gain_b1i(8);
+  bandwidths[4] = pull;
+  bandwidths[5] = lock;
+  bandwidths[6] = coherent;
+  for (unsigned p = 4; p < 7; ++p) profiles[p] = lnt::design_profile(bandwidths[p], gain);
+  program_profiles();
+  set_seq_settings(0, 50, 0x3333, 0x4CCD, 0x1A00);
+  set_dwells(6, 40, 10, 10, 15);
+  set_disc_settings(saved_disc.cn0_scale, 2);
+  configure(kChannel, lnt::kModeJoint, 1, profile_word(4, 5, 6, 4));
+
+  for (const double offset : offsets) {
+    lnt::SignalTruth t;
+    t.cn0_dbhz = kCn0;
+    t.doppler_hz = 6000.0 * rng.uniform() - 3000.0;
+    t.code_offset_ticks = offset > 0.0 ? 0.1 : -0.1;
+    t.carrier_phase_cycles = rng.uniform();
+    t.seed = rng.next();
+    const unsigned epoch = 10 * unsigned(rng.below(1700));
+    lnt::NcoStart staged = handoff(lnt::kModeJoint, t.doppler_hz, offset > 0.0 ? 40.0 : -40.0, epoch, 0);
+    t.b1i_phase_cycles = CorrelatorGenerator::tied_b1i_phase(t, staged);
+    staged.b1c_phase = uint32_t(int64_t(std::floor((t.carrier_phase_cycles + 0.25 - 1.0 / 64.0) * lnt::kAngleScale)));
+    staged.b1i_phase =
+        uint32_t(int64_t(std::floor((t.b1i_phase_cycles - 1.0 / 64.0 + offset) * lnt::kAngleScale)));
+    start_channel(kChannel, staged, t);
+    Channel &ch = channels[kChannel];
+    int coherent_epoch = -1;
+    bool fell_back = false;
+    while (ch.run == 2 && ch.epochs < kEpochLimit && coherent_epoch < 0) {
+      step_channel(kChannel);
+      if (ch.last_request.state == lnt::kStateFallback) fell_back = true;
+      if (ch.last_request.state == lnt::kStateCoherent) coherent_epoch = int(ch.epochs);
+    }
+    note("B1I replica %+.2f cycle off: PLL lock declared at epoch %d, COHERENT at epoch %d%s", offset,
+         ch.lock_epoch, coherent_epoch, fell_back ? ", after a fallback" : "");
+    check(coherent_epoch >= 0 && !fell_back,
+          "mode 5 from a B1I replica %+.2f cycle off at %.0f dB-Hz: %s within %u epochs (state %s)", offset, kCn0,
+          fell_back ? "fell back" : "no COHERENT", kEpochLimit, lnt::state_name(ch.last_request.state));
+    command(kChannel, lnt::kCmdStop);
+  }
+
+  profiles = saved_profiles;
+  bandwidths = saved_bandwidths;
+  program_profiles();
+  set_seq_settings(saved_seq.dwell_fll, saved_seq.dwell_pullin, saved_seq.pll_thr, saved_seq.sc_thr,
+                   saved_seq.code_thr);
+  set_dwells(saved_seq.dwell_pll, saved_seq.loss_count, saved_seq.dwell_sc, saved_seq.ambig_epochs,
+             saved_seq.fallback_dwell);
+  set_disc_settings(saved_disc.cn0_scale, saved_disc.shift);
+}
+
 void Bench::test_pull_in() {
   if (scenario == kScenarioTarget4) {
     pull_in_trials(lnt::kModeB1cPilot, kPullInTargetCn0, kTargetTrials);
@@ -1775,6 +1877,7 @@ void Bench::scenario_run() {
   test_throughput();
   test_modes();
   test_sequencer();
+  test_subcarrier_edge();
   test_pull_in();
   report_figures();
   tick(16);
