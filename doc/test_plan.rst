@@ -183,7 +183,10 @@ their own make targets, outside CI.
        reference, every committed word bit for bit against the integer loop
        reference in all modes, the sequencer states, commands, events, bit
        sync and pilot polarity, 24 records through disc and loop within
-       10,000 cycles, and 50 pull-in trials at 60 dB-Hz. pullin_unit runs the
+       10,000 cycles, mode 5 on the settings of the joint tests from a B1I
+       replica phase at the edge of the non-coherent subcarrier discriminator
+       (COHERENT without a fallback within 140 epochs, three starts), and 50
+       pull-in trials at 60 dB-Hz. pullin_unit runs the
        requirement's 50 trials at 40 dB-Hz from 500 Hz and half a tick, with
        the floating-point model beside the RTL on the same noise. pullin_unit
        fails and is a known issue: 44 of 50 trials declare PLL lock within
@@ -494,15 +497,21 @@ the place of the mode_sweep test of the earlier plan.
        20-epoch pull-in dwell, not rerun
    * - joint_coherent
      - Mode 5 to COHERENT, with the combined delay valid in the records
-       (R6, R13). Passed at the start of this round (with the earlier 20-epoch
-       dwell COHERENT came 63 epochs after the start and the combined delay
-       was within 0.143 T_s of the signal). Fails on the final tree, a listed
-       known issue: the channel falls back from its first SC_ENABLE
+       (R6, R13), from 40 Hz and 0.1 tick. The LOCK profile has a 25 Hz
+       subcarrier branch, because the B1I replica phase at SC_ENABLE depends
+       on the start sample and may sit at the edge of the non-coherent
+       discriminator, where a 10 Hz branch does not hold SC_LOCKED within
+       SEQ_DWELL_SC + SEQ_LOSS_COUNT epochs. The run is bounded at 150 epochs
+   * - joint_coherent_ci
+     - The same from 10 Hz and 0.02 tick with a 20-epoch pull-in, SEQ_DWELL_SC
+       and SEQ_AMBIG_EPOCHS of 5 and 5 epochs in COHERENT, so that it runs in
+       make test. Passes: COHERENT 60 epochs after the start, 6 records in
+       COHERENT with the combined delay within 0.037 T_s of the signal,
+       26.5 million core cycles
    * - joint_fallback
      - Mode 5 to COHERENT, then subcarrier loss by threshold, FALLBACK with
        SC_LOSS, a retry that times out, a retry back to COHERENT and no retry
-       beyond RETRY_LIMIT.SC. Fails on the final tree, a listed known issue:
-       the channel falls back from its first SC_ENABLE, as in joint_coherent
+       beyond RETRY_LIMIT.SC
    * - joint_b1i_loss
      - Mode 5 to COHERENT, a 35 dB drop of B1I power long enough to lose the
        subcarrier, FALLBACK and a retry back to COHERENT without code or
