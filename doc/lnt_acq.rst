@@ -266,8 +266,10 @@ B1I detection at h = 2001 with S0 = 4 and a confirmation snapshot at
 S0' = 934,580 gives h_c = 3492. Without the carry the window would miss the
 signal, because the first search itself takes tens of code periods plus a
 fraction. lnt_acq_align reduces D bit by bit over the 48 bits of the
-difference (a doubling and two conditional subtractions per bit, about 150
-cycles after the capture). The code Doppler is left out, which moves the phase
+difference (a doubling and two conditional subtractions per bit, about 250
+cycles after the capture). The tick is added as the remainder doubles, in
+three slices over three cycles, and the subtractions only touch the bits from
+2^31 up, so no carry crosses more than 18 bits in a cycle. The code Doppler is left out, which moves the phase
 by about 13 half-ticks per second of search at 5 kHz, well inside the window.
 
 
