@@ -126,6 +126,11 @@ constexpr double kLockRateRequired = 0.95;
 constexpr unsigned kDwellFll = 50;
 constexpr unsigned kDwellPullIn = 140;
 
+// Reacquisition: the handoff error of the top-level run acq_reacq, and the
+// epochs a run may take to declare PLL lock
+constexpr double kReacqErrorHz = 485.6;
+constexpr unsigned kReacqEpochs = 400;
+
 // Target 3: range jitter within 10% of the floating-point loops' on the same
 // noise, and the right subcarrier chip in 99.9% of 10,000 epochs at 45 dB-Hz
 constexpr double kJitterRatioLimit = 1.10;
@@ -1124,6 +1129,7 @@ struct Bench {
                   unsigned fallback_dwell);
   void test_subcarrier_edge();
   void test_pull_in();
+  void test_reacquire();
   void pull_in_trials(unsigned mode, double cn0, unsigned trials);
   void range_run(double cn0, unsigned epochs_per_intg, unsigned measure_epochs, struct JitterResult &result);
   void test_range();
@@ -1852,7 +1858,99 @@ void Bench::test_range() {
                chip.epochs, kRightChipCn0, 100.0 * kRightChipRequired, kRightChipEpochs);
 }
 
+
+// A mode 1 channel run from a handoff 485.6 Hz and 0.015 tick off, and the
+// same handoff again, on the same noise, after the channel has locked and
+// lost its signal. The second run must see exactly the loop requests, words
+// and PLL lock of the first, so nothing of the earlier runs reaches it.
+void Bench::test_reacquire() {
+  note("mode 1: a handoff after a loss of lock against the same handoff as the channel's first run");
+  const unsigned c = 5;
+  const unsigned mode = lnt::kModeB1iLegacy;
+  configure(c, mode, 1, profile_word(4, 5, 5, 6));
+  Channel &ch = channels[c];
+  ch.phases = Wipe{};
+  channels_changed = true;
+  lnt::SignalTruth t;
+  t.cn0_dbhz = 60.0;
+  t.doppler_hz = 3400.0 * rng.uniform() - 1700.0;
+  t.carrier_phase_cycles = rng.uniform();
+  t.code_offset_ticks = 0.015;
+  t.seed = rng.next();
+  const lnt::NcoStart staged = handoff(mode, t.doppler_hz, kReacqErrorHz, 0, 0);
+  t.b1i_phase_cycles = CorrelatorGenerator::tied_b1i_phase(t, staged);
+
+  struct Trace {
+    std::vector<LoopRequest> requests;
+    std::vector<uint32_t> words;
+    int lock_epoch = -1;
+  };
+  // Each run starts with the phase registers cleared, as a handoff leaves them
+  auto run = [&](Trace &trace) {
+    ch.phases = Wipe{};
+    channels_changed = true;
+    start_channel(c, staged, t);
+    while (ch.run == 2 && ch.epochs < kReacqEpochs && ch.lock_epoch < 0) {
+      step_channel(c);
+      trace.requests.push_back(ch.last_request);
+      trace.words.push_back(ch.nco.b1i_word());
+      trace.words.push_back(ch.nco.code_word());
+    }
+    trace.lock_epoch = ch.lock_epoch;
+  };
+
+  Trace first;
+  run(first);
+  check(first.lock_epoch >= 0, "channel %u: no PLL lock within %u epochs of a first handoff %.1f Hz off", c,
+        kReacqEpochs, kReacqErrorHz);
+  command(c, lnt::kCmdStop);
+
+  // A run at the truth, locked, then a loss of the signal
+  lnt::SignalTruth truth = t;
+  truth.code_offset_ticks = 0.0;
+  truth.seed = rng.next();
+  const lnt::NcoStart exact = handoff(mode, t.doppler_hz, 0.0, 0, uint32_t(rng.next()));
+  truth.b1i_phase_cycles = CorrelatorGenerator::tied_b1i_phase(truth, exact);
+  start_channel(c, exact, truth);
+  for (unsigned r = 0; r < 2 * kReacqEpochs && ch.run == 2 && ch.lock_epoch < 0; ++r) step_channel(c);
+  check(ch.lock_epoch >= 0, "channel %u: no PLL lock from a start at the truth", c);
+  for (unsigned r = 0; r < 20 && ch.run == 2; ++r) step_channel(c);
+  ch.generator = std::make_unique<CorrelatorGenerator>([&] {
+    lnt::SignalTruth weak = ch.generator->truth();
+    weak.cn0_dbhz = 5.0;
+    return weak;
+  }());
+  ch.generator->start(ch.nco, ch.config.spacing_b1i, ch.config.spacing_b1c);
+  for (unsigned r = 0; r < 200 && ch.run == 2; ++r) step_channel(c);
+  tick(kStopWindow);
+  const uint32_t state = read(LNT_SEQ_CH_STATE(c));
+  check(ch.run == 0 && (state & 0xFu) == lnt::kStateReacq, "channel %u: SEQ_CH_STATE 0x%05x, run %u after the "
+        "loss, expected REACQ and stopped", c, state, ch.run);
+
+  Trace second;
+  run(second);
+  command(c, lnt::kCmdStop);
+  ch.phases = Wipe{};
+  channels_changed = true;
+  note("mode 1 handoff %.1f Hz off: PLL lock at epoch %d in the first run and %d after the loss, %zu and %zu "
+       "records", kReacqErrorHz, first.lock_epoch, second.lock_epoch, first.requests.size(), second.requests.size());
+  bool same = first.requests.size() == second.requests.size() && first.words == second.words;
+  for (size_t k = 0; same && k < first.requests.size(); ++k) {
+    const LoopRequest &x = first.requests[k];
+    const LoopRequest &y = second.requests[k];
+    same = x.epoch == y.epoch && x.state == y.state && x.commit == y.commit && x.freq_pull == y.freq_pull &&
+           x.e_pll == y.e_pll && x.e_fll == y.e_fll && x.e_fll_long == y.e_fll_long && x.dll == y.dll;
+    if (!same) {
+      note("record %zu differs: epoch %u/%u state %s/%s e_pll %d/%d e_fll %d/%d dll %d/%d", k, x.epoch, y.epoch,
+           lnt::state_name(x.state), lnt::state_name(y.state), x.e_pll, y.e_pll, x.e_fll, y.e_fll, x.dll, y.dll);
+    }
+  }
+  check(same && first.lock_epoch == second.lock_epoch,
+        "channel %u: the run after a loss of lock differs from the first run from the same handoff", c);
+}
+
 void Bench::scenario_run() {
+
   reset();
   seq_ref.reset();
   disc_ref.reset();
@@ -1873,6 +1971,7 @@ void Bench::scenario_run() {
   test_registers();
   program_profiles();
   set_seq_settings(kDwellFll, kDwellPullIn, 0x4CCD, 0x4CCD, 0x1A00);
+  test_reacquire();
   test_discriminators();
   test_throughput();
   test_modes();
