@@ -20,7 +20,11 @@ constexpr uint64_t kEpochTicks = lnt::kTicksPerEpoch;
 constexpr double kLockFreqLimitHz = 10.0;
 constexpr double kLockCodeLimitTicks = 0.3;
 constexpr double kOutageCn0 = -100.0;
-constexpr uint32_t kReacqDwellPullin = 70;
+// A mode 1 handoff can be up to about 500 Hz off (an NH transition within a
+// coherent block widens the peak). With these profiles such a handoff often
+// has not settled enough for the PLL to declare lock after a pull-in of 70
+// epochs, whether it is the channel's first run or not.
+constexpr uint32_t kReacqDwellPullin = 140;
 constexpr uint32_t kReacqLossCount = 40;
 
 uint32_t hz_word(double hz) { return uint32_t(int32_t(std::llround(hz * kTwoTo32 / lnt::kSampleRate))); }
@@ -510,7 +514,7 @@ void run_reacq(Bench &tb) {
                                                LNT_SEQ_CH_STATE_ACQ_TRIES_MASK), a.index());
 
   // The signal returns with the same Doppler. Pull-in gets the time a B1I
-  // handoff error of a few hundred hertz needs.
+  // handoff error of up to 500 Hz needs.
   h.write(LNT_SEQ_DWELL_PULLIN, kReacqDwellPullin);
   h.write(LNT_SEQ_LOSS_COUNT, kReacqLossCount);
   params[0].start_tick = tb.rng.uniform() * lnt::kTicksPerFrame;
@@ -522,7 +526,7 @@ void run_reacq(Bench &tb) {
   SequencerPlan relock = plan;
   relock.dwell_pullin = kReacqDwellPullin;
   relock.loss_count = kReacqLossCount;
-  wait_lock(a, 0, 0, relock, 130, "reacquired");
+  wait_lock(a, 0, 0, relock, kReacqDwellPullin + 60, "reacquired");
   check_tracking(a, 0, 0, "reacquired");
   a.finish(0);
 }
@@ -672,7 +676,7 @@ void run_reacq_all(Bench &tb) {
 
 LNT_TEST(acq_acquire_lock, 160000000) { run_acquire_lock(tb); }
 
-LNT_TEST(acq_reacq, 120000000) { run_reacq(tb); }
+LNT_TEST(acq_reacq, 150000000) { run_reacq(tb); }
 
 LNT_TEST(acq_reacq_all, 300000000) { run_reacq_all(tb); }
 
