@@ -204,6 +204,39 @@ void run_fallback(LoopHarness &h, Progress &p, const SequencerPlan &plan) {
   h.write(LNT_SEQ_SC_LOCK_THR, plan.sc_lock_thr);
 }
 
+double b1i_prompt_db(const lnt::DumpRecord &d) {
+  const double re = d.re[lnt::kB1iP];
+  const double im = d.im[lnt::kB1iP];
+  return 10.0 * std::log10(re * re + im * im + 1.0);
+}
+
+// B1I prompt power of the dump records around a change of the signal, the
+// first from_dump of them taken before it. The drop must reach the correlators:
+// the records after the first two that follow it average at least 20 dB below
+// the ten before it (35 dB less B1I leaves about 29 dB less prompt power at 60
+// dB-Hz, where the noise of 1 ms is 30 dB under the signal).
+void check_b1i_drop(LoopHarness &h, size_t from_dump) {
+  h.service();
+  const std::vector<lnt::DumpRecord> &dumps = h.replay.dumps(0);
+  constexpr size_t kBefore = 10;
+  constexpr size_t kSettle = 2;
+  if (from_dump < kBefore || dumps.size() < from_dump + kSettle + 3) {
+    error("stimulus: %zu dump records, %zu before the B1I drop, too few to see it", dumps.size(), from_dump);
+    return;
+  }
+  double before = 0.0;
+  for (size_t i = from_dump - kBefore; i < from_dump; ++i) before += b1i_prompt_db(dumps[i]) / kBefore;
+  double after = 0.0;
+  for (size_t i = from_dump + kSettle; i < dumps.size(); ++i) after += b1i_prompt_db(dumps[i]);
+  after /= double(dumps.size() - from_dump - kSettle);
+  for (size_t i = from_dump - 3; i < dumps.size(); ++i) {
+    note("dump %zu epoch %u: B1I prompt power %.1f dB%s", i, dumps[i].header.epoch, b1i_prompt_db(dumps[i]),
+         i == from_dump ? " (first after the change)" : "");
+  }
+  note("B1I prompt power %.1f dB before the drop, %.1f dB after it", before, after);
+  if (before - after < 20.0) error("stimulus: the B1I prompt power fell by only %.1f dB", before - after);
+}
+
 // B1I power drops by 35 dB for long enough to lose subcarrier lock and comes
 // back at once, so the code loop, which runs on B1I E-L, has not drifted when
 // the retry closes the branch again
@@ -211,8 +244,12 @@ void run_b1i_loss(LoopHarness &h, Progress &p, const SequencerPlan &plan) {
   const uint32_t loss_count = 10;
   h.write(LNT_SEQ_LOSS_COUNT, loss_count);
   h.write(LNT_SEQ_CH_EVENT(0), kEventsAll);
+  h.service();
+  const size_t dumps_before = h.replay.dumps(0).size();
   h.change_satellite(0, [](lnt::SatelliteParams &s) { s.b1i_to_b1c_db = -35.0; });
-  if (!wait_for_state(h, p, kStateFallback, loss_count + 8)) return;
+  const bool fell_back = wait_for_state(h, p, kStateFallback, loss_count + 8);
+  check_b1i_drop(h, dumps_before);
+  if (!fell_back) return;
   h.change_satellite(0, [](lnt::SatelliteParams &s) { s.b1i_to_b1c_db = 0.0; });
   const uint32_t events = raw(h, LNT_SEQ_CH_EVENT(0));
   if (!(events & LNT_SEQ_CH_EVENT_SC_LOSS)) {
