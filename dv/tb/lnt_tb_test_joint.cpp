@@ -417,6 +417,9 @@ void run_mode(Bench &tb, const ModeCase &mc) {
   if (!done) error("channel 0 did not reach its final state within %" PRIu64 " epochs", mc.max_epochs);
   note("final state %u at sample %" PRIu64 ", %.1f epochs after the start sample", p.state, h.last_index(),
        double(h.last_index() - s0) / kEpochSampleCount);
+  // The fallback phases clear the events as they go, so those of the run so
+  // far are kept for the checks at the end
+  const uint32_t events_before = mc.fallback != ModeCase::Fallback::kNone ? raw(h, LNT_SEQ_CH_EVENT(0)) : 0u;
   if (done && mc.fallback == ModeCase::Fallback::kThreshold) run_fallback(h, p, plan);
   if (done && mc.fallback == ModeCase::Fallback::kB1iPower) run_b1i_loss(h, p, plan);
 
@@ -426,7 +429,7 @@ void run_mode(Bench &tb, const ModeCase &mc) {
   check_records(h, mc, plan);
 
   // Events of the run, then the interrupt they raised
-  const uint32_t events = raw(h, LNT_SEQ_CH_EVENT(0));
+  const uint32_t events = raw(h, LNT_SEQ_CH_EVENT(0)) | events_before;
   note("SEQ_CH_EVENT 0x%02x, SEQ_CH_STATE 0x%08x", events, p.value);
   if (!(events & LNT_SEQ_CH_EVENT_STATE)) error("SEQ_CH_EVENT 0x%02x without STATE", events);
   if (events & (LNT_SEQ_CH_EVENT_CODE_LOSS | LNT_SEQ_CH_EVENT_CARRIER_LOSS)) {
