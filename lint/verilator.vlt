@@ -29,3 +29,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lnt_start_if.sv" -match "*'sec_ok'*"
 // slot record. The code positions and the mode serve the NCO and the code
 // memory, and the channel number follows from the engine and the slot.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnt_corr_engine.sv" -match "*'in_slot'*"
+
+// The register slave cell gives each window its access strobe, its refusal and
+// the check of the request's form, and a window that has no use for one of them
+// leaves that signal unread.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnt_*_regs.sv" -match "*'access'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnt_*_regs.sv" -match "*'error'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnt_*_regs.sv" -match "*'request_ok'*"

@@ -32,6 +32,7 @@ rtl/lnt_acq_pkg.sv
 rtl/lnt_sync.sv
 rtl/lnt_ram_1p.sv
 rtl/lnt_ram_1r1w.sv
+rtl/lnt_reg_slave.sv
 rtl/lnt_smp_fifo.sv
 rtl/lnt_smp_cond.sv
 rtl/lnt_smp_hist.sv

@@ -65,27 +65,39 @@ module lnt_acq_regs
 
   logic access;
   logic [WINDOW_W-1:0] offset;
-  logic in_window;
-  logic aligned;
-  logic full_strobe;
   logic known;
   logic read_only;
   logic refuse_value;
   logic push_write;
   logic pop_write;
   logic push_refused;
-  logic error;
+  logic request_ok;
   logic write_ok;
   reg_data_t read_data;
   reg_data_t wdata;
 
+  // Window signals from the slave cell
+  logic error;
+
+  lnt_reg_slave #(
+      .BASE(ACQ_BASE),
+      .OFFSET_W(WINDOW_W)
+  ) u_slave (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_bus(reg_bus),
+      .mapped(known),
+      .read_only(read_only),
+      .refused(refuse_value),
+      .read_data(read_data),
+      .access(access),
+      .offset(offset),
+      .request_ok(request_ok),
+      .error(error),
+      .write_ok(write_ok)
+  );
+
   // Decode
-  assign reg_bus.req_ready = rst_n;
-  assign access = reg_bus.req_valid && reg_bus.req_ready;
-  assign offset = reg_bus.req_addr[WINDOW_W-1:0];
-  assign in_window = reg_bus.req_addr[REG_ADDR_W-1:WINDOW_W] == ACQ_BASE[REG_ADDR_W-1:WINDOW_W];
-  assign aligned = offset[1:0] == 2'b00;
-  assign full_strobe = reg_bus.req_wstrb == '1;
   assign wdata = reg_bus.req_wdata;
 
   always_comb begin
@@ -122,14 +134,9 @@ module lnt_acq_regs
     end
   end
 
-  assign error = !in_window || !aligned || !known ||
-      (reg_bus.req_write && (!full_strobe || read_only || refuse_value));
-  assign write_ok = access && reg_bus.req_write && !error;
-
   assign push = write_ok && push_write;
   assign pop = write_ok && pop_write;
-  assign refused = access && reg_bus.req_write && push_write && in_window && aligned &&
-      full_strobe && push_refused;
+  assign refused = access && reg_bus.req_write && push_write && request_ok && push_refused;
 
   assign step_ok = step <= step_limit(coh);
 
@@ -225,21 +232,6 @@ module lnt_acq_regs
       default: begin
       end
     endcase
-  end
-
-  // Response, one cycle after the request
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reg_bus.rsp_valid <= 1'b0;
-      reg_bus.rsp_error <= 1'b0;
-      reg_bus.rsp_rdata <= '0;
-    end else begin
-      reg_bus.rsp_valid <= access;
-      if (access) begin
-        reg_bus.rsp_error <= error;
-        reg_bus.rsp_rdata <= (error || reg_bus.req_write) ? '0 : read_data;
-      end
-    end
   end
 
 endmodule

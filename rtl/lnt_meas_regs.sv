@@ -25,43 +25,49 @@ module lnt_meas_regs
     logic busy;
   } status_reg_t;
 
-  logic access;
   logic [MEAS_OFFSET_W-1:0] offset;
-  logic in_window;
-  logic aligned;
-  logic full_strobe;
 
   logic hit_cfg;
   logic hit_status;
   logic hit_epochs;
   logic mapped;
   logic read_only;
-  logic error;
   logic write_ok;
 
   logic enable_q;
   reg_data_t epochs_q;
   reg_data_t read_data;
 
-  // Decode
-  assign reg_bus.req_ready = rst_n;
-  assign access = reg_bus.req_valid && reg_bus.req_ready;
-  assign offset = reg_bus.req_addr[MEAS_OFFSET_W-1:0];
-  assign in_window =
-      reg_bus.req_addr[REG_ADDR_W-1:MEAS_OFFSET_W] == MEAS_BASE[REG_ADDR_W-1:MEAS_OFFSET_W];
-  assign aligned = offset[1:0] == 2'b00;
-  assign full_strobe = reg_bus.req_wstrb == '1;
+  // Window signals from the slave cell
+  logic access;
+  logic error;
+  logic request_ok;
 
+  lnt_reg_slave #(
+      .BASE(MEAS_BASE),
+      .OFFSET_W(MEAS_OFFSET_W)
+  ) u_slave (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_bus(reg_bus),
+      .mapped(mapped),
+      .read_only(read_only),
+      .refused(1'b0),
+      .read_data(read_data),
+      .access(access),
+      .offset(offset),
+      .request_ok(request_ok),
+      .error(error),
+      .write_ok(write_ok)
+  );
+
+  // Decode
   assign hit_cfg = offset == MEAS_CFG;
   assign hit_status = offset == MEAS_STATUS;
   assign hit_epochs = offset == MEAS_EPOCHS;
 
   assign mapped = hit_cfg || hit_status || hit_epochs;
   assign read_only = hit_status || hit_epochs;
-
-  assign error = !in_window || !aligned || !mapped ||
-      (reg_bus.req_write && (!full_strobe || read_only));
-  assign write_ok = access && reg_bus.req_write && !error;
 
   // MEAS_CFG
   always_ff @(posedge clk) begin
@@ -94,21 +100,6 @@ module lnt_meas_regs
     end
     if (hit_epochs) begin
       read_data = epochs_q;
-    end
-  end
-
-  // Response, one cycle after the request
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reg_bus.rsp_valid <= 1'b0;
-      reg_bus.rsp_error <= 1'b0;
-      reg_bus.rsp_rdata <= '0;
-    end else begin
-      reg_bus.rsp_valid <= access;
-      if (access) begin
-        reg_bus.rsp_error <= error;
-        reg_bus.rsp_rdata <= (error || reg_bus.req_write) ? '0 : read_data;
-      end
     end
   end
 

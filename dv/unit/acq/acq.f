@@ -3,6 +3,7 @@ rtl/lnt_acq_pkg.sv
 rtl/lnt_smp_if.sv
 rtl/lnt_cfg_if.sv
 rtl/lnt_reg_if.sv
+rtl/lnt_reg_slave.sv
 rtl/lnt_chip_req_if.sv
 rtl/lnt_search_if.sv
 rtl/lnt_shadow_if.sv

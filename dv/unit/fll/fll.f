@@ -1,6 +1,7 @@
 rtl/lnt_pkg.sv
 rtl/lnt_disc_pkg.sv
 rtl/lnt_reg_if.sv
+rtl/lnt_reg_slave.sv
 rtl/lnt_intg_if.sv
 rtl/lnt_disc_if.sv
 rtl/lnt_seqctl_if.sv

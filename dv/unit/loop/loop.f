@@ -4,6 +4,7 @@ rtl/lnt_disc_pkg.sv
 rtl/lnt_loop_pkg.sv
 rtl/lnt_chan_seq_pkg.sv
 rtl/lnt_reg_if.sv
+rtl/lnt_reg_slave.sv
 rtl/lnt_cfg_if.sv
 rtl/lnt_event_if.sv
 rtl/lnt_intg_if.sv

@@ -1,6 +1,7 @@
 rtl/lnt_pkg.sv
 rtl/lnt_chan_seq_pkg.sv
 rtl/lnt_reg_if.sv
+rtl/lnt_reg_slave.sv
 rtl/lnt_cfg_if.sv
 rtl/lnt_event_if.sv
 rtl/lnt_disc_if.sv
