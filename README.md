@@ -29,16 +29,16 @@ Every unit of the plan is built and runs at the top level.
 | part | state |
 |---|---|
 | `lnt_smp_in` | built and tested at the top level: async FIFO with the reset flush handshake, 2 to 8-bit two's-complement and sign-magnitude conversion, DC-offset removal, pulse blanking with hold, magnitude histogram, sample index, measurement-epoch flag, time mark |
-| `lnt_regs` | built and tested at the top level: AXI4-Lite slave with a response register per channel (a read runs while a code-SRAM write waits for the port), register bus to the unit windows, global registers, every interrupt source, loss counters, per-channel configuration with the refused values of the specification |
+| `lnt_regs` | built and tested at the top level: AXI4-Lite slave with a response register per channel (a read runs while a code-SRAM write waits for the port, whose end the code memory signals), register bus to the unit windows, global registers, every interrupt source, loss counters, per-channel configuration with the refused values of the specification. The measurement, acquisition, dump and loop windows answer through one register-slave cell (`lnt_reg_slave`) |
 | `lnt_nco` | built and tested at the top level: slot scheduler (10-cycle round, 3 engines of 8 slots), carrier and code NCOs with dither and noise PRBS, contexts in two flop arrays per lane, shadow registers applied at the dump, slews, host and handoff starts, stop and restart with generations, epoch latch banks that refuse and report an epoch while busy, the NCO words and delay residual of each integration |
 | `lnt_code_mem` | built, tested at the top level and by its own unit testbench: code and secondary SRAMs, code tables, 72 prefetch buffers, SRAM port arbitration with a bounded host wait, acquisition and secondary chip ports |
 | `lnt_corr` | built and tested at the top level: three engines of nine complex correlators, 32-entry carrier table chosen for its two-step dither, partial-sum FIFOs |
 | `lnt_dump` | built and tested at the top level: secondary-code wipe-off, integration of N epochs on the NCO's last flag, FLL cross and dot sums over early, prompt and late, B1I and B1C data symbols, dump queue with its fork to the discriminators and the dump records |
-| `lnt_disc` | built, tested by the loop-path and FLL testbenches and at the top level: one pipelined CORDIC, every discriminator of the specification including the one-epoch FLL, C/N0 and lock metrics, 16 cycles per record |
-| `lnt_chan_seq` | built, tested by its own unit testbench, the loop-path testbench and at the top level: every state (HANDOFF, PULL_IN with its frequency-pull phase, PLL_LOCK, SC_ENABLE, AMBIGUITY, COHERENT, FALLBACK, REACQ), B1I NH bit sync, pilot polarity, commands, events, acquisition requests and the handoff arithmetic |
+| `lnt_disc` | built, tested by the loop-path and FLL testbenches and at the top level: one pipelined CORDIC with each iteration over two stages, every discriminator of the specification including the one-epoch FLL, C/N0 and lock metrics (the subcarrier lock metric against the PLL prompt's signal power), 16 cycles per record and 100 cycles from a record's start to its offer |
+| `lnt_chan_seq` | built, tested by its own unit testbench, the loop-path testbench and at the top level: every state (HANDOFF, PULL_IN with its frequency-pull phase, PLL_LOCK, SC_ENABLE, AMBIGUITY, COHERENT, FALLBACK, REACQ), B1I NH bit sync, pilot polarity, commands, events, acquisition requests and the handoff arithmetic. The record that stops a channel sends no loop request, and clearing CTRL.TRACK_EN stops every channel and withdraws every acquisition request |
 | `lnt_loop` | built, tested by the loop-path testbench (words bit-exact to the integer reference in all modes) and at the top level: microcoded FLL-aided PLL, DLL, subcarrier branch, FREQ, PULLIN, LOCK and COHERENT profiles, rounds of pull-in code correction, the word formation of the five modes, 47 to 50 cycles per update |
 | `lnt_meas` | built and tested at the top level: latch-bank copy, combined delay, measurement records, epoch overruns |
-| `lnt_dma` | built and tested at the top level: record formatter, 1,024-word record FIFO, measurement and symbol rings, AXI4 write bursts, write errors, full rings |
+| `lnt_dma` | built and tested at the top level: record formatter, 1,024-word record FIFO with its peak-level register, measurement and symbol rings, AXI4 write bursts, write errors, full rings |
 | `lnt_acq` | built, tested by its own unit testbench against a bit-exact model, and wired at the top level: mixer, 5:1 decimation and 4-bit snapshot, 512 parallel hypotheses, coherent and non-coherent sums, the four-entry peak list and ratio test, request queue, host results, sequencer requests with confirmation and the carried code phase |
 | `lnt_top` | final flat ports, every unit connected |
 
@@ -61,7 +61,9 @@ system memory.
 | `dv/tb/` | top-level testbench (thin SystemVerilog driver, C++ test sequencing over DPI-C, AXI4 memory model with stalls and error responses), test list `dv/tb/tests.txt` |
 | `dv/unit/` | unit testbenches: `code_mem`, `seq` (the sequencer alone), `handoff` (the handoff arithmetic and start path), `fll` (the FLL sums and the one-epoch discriminator), `acq` (the acquisition engine), `loop`, `pullin`, `target3`, `target4` (the loop path in closed loop with model correlator outputs), and `carrier` (the carrier table study) |
 | `dv/mutants/` | the mutant table (deliberate test bugs) and its draw, run and proof scripts |
-| `syn/` | synthesis constraints and settings, the macro view of the RAM wrappers, simulation models of the macros and the check of the macro view |
+| `dv/formal/` | the formal harness of the slot scheduler's exactly-once delivery |
+| `dv/cov/` | the coverage settings, the report script, the list of uncovered lines and branches with their reasons, and the covergroup bins |
+| `syn/` | synthesis constraints and settings, the macro view of the RAM wrappers, simulation models of the macros and the check of the macro view; `syn/pnr/` the layout settings (one `config.mk` and an SDC template for every unit) and the report summary; `syn/gate/` the testbench of the synthesized netlist |
 | `doc/` | specification, architecture, unit documents, design review table, test plan |
 | `lint/` | lint waivers, each with its reason |
 | `tools/` | the command lines of the team's simulator and synthesis tools, their versions, and which tool runs each step |
@@ -71,8 +73,12 @@ system memory.
 The test command, which CI runs through `.ci/run`:
 
 ```
-make -k mutants test lint elab
+make -k mutants test lint elab formal FORMAL_PROOFS=nco_once:writes
 ```
+
+The formal goal there runs only the proof of the start write (decided in
+about a minute). `make formal` alone also runs the delivery proof, which is
+not decided yet (see the known issues).
 
 Every target runs on all cores (`JOBS`, by default `nproc`) unless `-j` is
 given, and one call runs the jobs of all its goals in one graph, in goal order,
@@ -85,12 +91,17 @@ so the mutant rows start early beside the tests.
 | `elab` | synthesis lint of `lnt_top`: no latch, combinational loop, undriven or multiply driven net |
 | `mutants` | each row of `dv/mutants/mutants.tsv` applied to a copy of the RTL and run in the simulator against its test. A row counts only if that test passed on the unchanged RTL in the same call |
 | `test-full` | every test and bench of `test`, each in both simulators |
-| `test-long` | the tests marked `long` in `dv/tb/tests.txt`, in both simulators: the closed-loop runs to lock and the top-level acquisition runs, tens of millions of core cycles each, outside CI |
-| `full-load` | targets 1 and 2 of the requirements: full_load in both simulators, outside CI (about 9 million core cycles) |
+| `test-long` | the tests marked `long` in `dv/tb/tests.txt`, in the simulator: the closed-loop runs to lock and the top-level acquisition runs, tens of millions of core cycles each, outside CI |
+| `test-long-full` | the same in both simulators (Verilator takes about two and a half times as long) |
+| `full-load` | targets 1 and 2 of the requirements: full_load in both simulators, outside CI (about 11 million core cycles); its shorter run full_load_ci is in `make test` |
+| `coverage` | Verilator line, branch and covergroup coverage of the RTL over the tests of `make test` and the unit benches, with a report per unit; outside CI |
+| `formal` | the SymbiYosys proofs in `dv/formal` |
 | `target3`, `target4` | targets 3 and 4 of the requirements on the loop-path testbench, outside CI |
 | `carrier-study` | the carrier table's parked bias and the 0 Hz rows of target 3 through the bit-exact correlators, outside CI |
 | `synth` | full-size synthesis of `lnt_top` for ASAP7 at the slow corner, 400 MHz core and 40 MHz sample clocks, with the RAM wrappers mapped to the fakeram7 and fakeregfile macros; summary in `build/synth/summary.txt` (commands in `tools/`) |
 | `ram-views` | the macro view of the RAM wrappers against their flop model, in both simulators |
+| `pnr` | layout unit by unit, because `lnt_top` is far past the 40,000 cells a layout may take whole: `lnt_smp_in`, `lnt_meas`, `lnt_regs`, `lnt_dma` and `lnt_loop`, each synthesized alone and laid out under the stock OpenROAD-flow-scripts flow for ASAP7 from `syn/pnr/config.mk` and an SDC made from `syn/pnr/unit.sdc.in`, timed at the WC and BC corners, then each routed netlist checked equivalent to its RTL; summary in `build/pnr/summary.txt` |
+| `gate-sim` | the netlist of `make synth` in the simulator with the kit's cell models, from unknown state: every control output known out of reset, then a short AXI4-Lite test (ID, VERSION, SCRATCH); the same testbench runs on the RTL first |
 
 `make sim-one TEST=axil SEED=3` runs one test in the simulator. Known failing
 tests are listed with their reasons in `dv/known_issues.txt`; they still run
