@@ -29,13 +29,13 @@ Every unit of the plan is built and runs at the top level.
 | part | state |
 |---|---|
 | `lnt_smp_in` | built and tested at the top level: async FIFO with the reset flush handshake, 2 to 8-bit two's-complement and sign-magnitude conversion, DC-offset removal, pulse blanking with hold, magnitude histogram, sample index, measurement-epoch flag, time mark |
-| `lnt_regs` | built and tested at the top level: AXI4-Lite slave with a response register per channel (a read runs while a code-SRAM write waits for the port, whose end the code memory signals), register bus to the unit windows, global registers, every interrupt source, loss counters, per-channel configuration with the refused values of the specification. The measurement, acquisition, dump and loop windows answer through one register-slave cell (`lnt_reg_slave`) |
+| `lnt_regs` | built and tested at the top level: AXI4-Lite slave with a response register per channel (a read runs while a code-SRAM write waits for the port, whose end the code memory signals), register bus to the unit windows, global registers, every interrupt source, loss counters, per-channel configuration with the refused values of the specification. The measurement and acquisition windows answer through one register-slave cell (`lnt_reg_slave`), the other windows through their own copy of the same block |
 | `lnt_nco` | built and tested at the top level: slot scheduler (10-cycle round, 3 engines of 8 slots), carrier and code NCOs with dither and noise PRBS, contexts in two flop arrays per lane, shadow registers applied at the dump, slews, host and handoff starts, stop and restart with generations, epoch latch banks that refuse and report an epoch while busy, the NCO words and delay residual of each integration |
 | `lnt_code_mem` | built, tested at the top level and by its own unit testbench: code and secondary SRAMs, code tables, 72 prefetch buffers, SRAM port arbitration with a bounded host wait, acquisition and secondary chip ports |
 | `lnt_corr` | built and tested at the top level: three engines of nine complex correlators, 32-entry carrier table chosen for its two-step dither, partial-sum FIFOs |
 | `lnt_dump` | built and tested at the top level: secondary-code wipe-off, integration of N epochs on the NCO's last flag, FLL cross and dot sums over early, prompt and late, B1I and B1C data symbols, dump queue with its fork to the discriminators and the dump records |
-| `lnt_disc` | built, tested by the loop-path and FLL testbenches and at the top level: one pipelined CORDIC with each iteration over two stages, every discriminator of the specification including the one-epoch FLL, C/N0 and lock metrics (the subcarrier lock metric against the PLL prompt's signal power), 16 cycles per record and 100 cycles from a record's start to its offer |
-| `lnt_chan_seq` | built, tested by its own unit testbench, the loop-path testbench and at the top level: every state (HANDOFF, PULL_IN with its frequency-pull phase, PLL_LOCK, SC_ENABLE, AMBIGUITY, COHERENT, FALLBACK, REACQ), B1I NH bit sync, pilot polarity, commands, events, acquisition requests and the handoff arithmetic. The record that stops a channel sends no loop request, and clearing CTRL.TRACK_EN stops every channel and withdraws every acquisition request |
+| `lnt_disc` | built, tested by the loop-path and FLL testbenches and at the top level: one pipelined CORDIC, every discriminator of the specification including the one-epoch FLL, C/N0 and lock metrics, 16 cycles per record |
+| `lnt_chan_seq` | built, tested by its own unit testbench, the loop-path testbench and at the top level: every state (HANDOFF, PULL_IN with its frequency-pull phase, PLL_LOCK, SC_ENABLE, AMBIGUITY, COHERENT, FALLBACK, REACQ), B1I NH bit sync, pilot polarity, commands, events, acquisition requests and the handoff arithmetic |
 | `lnt_loop` | built, tested by the loop-path testbench (words bit-exact to the integer reference in all modes) and at the top level: microcoded FLL-aided PLL, DLL, subcarrier branch, FREQ, PULLIN, LOCK and COHERENT profiles, rounds of pull-in code correction, the word formation of the five modes, 47 to 50 cycles per update |
 | `lnt_meas` | built and tested at the top level: latch-bank copy, combined delay, measurement records, epoch overruns |
 | `lnt_dma` | built and tested at the top level: record formatter, 1,024-word record FIFO with its peak-level register, measurement and symbol rings, AXI4 write bursts, write errors, full rings |
@@ -109,54 +109,67 @@ and are reported as known issues without failing `make test`.
 
 ## Measured results
 
+The CI figures below are from a clean-clone run of `.ci/run` on this tree.
+Long tests were last run on the tree of the previous landing, except where
+the row says otherwise; this tree changes no RTL of lnt_nco, lnt_corr,
+lnt_dump, lnt_disc, lnt_loop or lnt_chan_seq.
+
 | result | make target |
 |---|---|
-| 6 model self-tests, 39 top-level tests (28 of them in the simulator only) and 7 unit testbenches (acq_unit in Verilator only): 67 passed, 0 failed, 2 known (pullin_unit in both simulators) | `make test` |
-| targets 1 and 2: full_load runs 24 joint-mode channels in closed loop (PULL_IN, 1 ms integrations) that dump in the same rounds, beside a 201-bin B1C search, with the AXI4 write channels stalled for random spans of 1 to 800 cycles (about 4,700 spans per channel, peak 800). Every loss and overflow counter reads 0, and all 528 dump records and 504 measurement records match the model bit for bit, so every correlator dump and every latched NCO phase of the run. It passes in both simulators | `make full-load` |
-| the partial-sum loss path: psum_loss holds lnt_dump's outputs from the testbench, 40 of 72 integrations are dropped at the full dump queue and 39 partial sums lost in 24 LOST records, all counted and matched to the model; it kills mutant M015 | `make test-long` (psum_loss) |
-| loop_b1c_lock (one B1C pilot channel to PLL lock, every record bit-exact) passes in the simulator on the final tree; loop_stall (the same with AXI stalls of up to 800 cycles) passed before the last rounds' changes and was not rerun; joint_b1i_legacy (mode 1 to PLL lock and NH bit sync) and joint_bpsk_bit_sync (mode 2 bit sync at a random B1I carrier phase) passed at the start of this round, and joint_b1c_data_wrap and joint_bpsk_like with the earlier 20-epoch pull-in dwell, and were not rerun on the final tree; joint_coherent, joint_fallback and joint_b1i_loss are known issues (below); each run is 15 to 63 million core cycles, up to about 28 minutes in the simulator | `make test-long` |
-| joint mode from a host start to COHERENT with the combined delay checked against the signal: joint_coherent_ci (10 Hz and 0.02 tick, 20-epoch pull-in) passes in the simulator, COHERENT 60 epochs after the start and 6 records within 0.037 T_s of the signal, 26.5 million core cycles (31 minutes on a loaded machine) | `make test` (joint_coherent_ci) |
+| @TESTCOUNT@ | `make test` |
+| targets 1 and 2: full_load runs 24 joint-mode channels in closed loop, beside a 201-bin B1C search, with the AXI4 write channels stalled for random spans of 1 to 800 cycles. The channels start up to 5 Hz and 0.05 tick off, are all in a subcarrier state (SC_ENABLE or later) before the measured 20.25 ms window and all in COHERENT by its end. Every loss and overflow counter reads 0, and 648 dump, 624 measurement and 24 B1I symbol records match the model bit for bit. The record FIFO peaked at 236 of its 1,024 words (DMA_FIFO_PEAK), which is the peak of this stimulus, not of the worst burst of review case R20. About 11 million core cycles, passed in the simulator | `make full-load` |
+| the same at CI length: full_load_ci measures a 2.25 ms window with all 24 channels in SC_ENABLE or AMBIGUITY (none yet in COHERENT), every counter 0 and every record bit-exact; recfifo_peak checks the peak register (492 words with both write channels held, held through the drain, 0 after a write on an empty FIFO) | `make test` |
+| joint mode from a host start to COHERENT with the combined delay checked against the signal: joint_coherent_ci (10 Hz and 0.02 tick, 20-epoch pull-in) reaches COHERENT 60 epochs after the start, with 6 records within 0.037 T_s of the signal's code delay (26.5 million core cycles) | `make test` |
+| one B1C pilot channel to PLL lock with every record bit-exact: loop_b1c_lock_ci from 3 Hz off, lock held 12.9 epochs after the start | `make test` |
+| the joint tests at their start sample: the B1I replica phase at SC_ENABLE follows the start sample (about 0.36 cycle a sample), and from the edge of the non-coherent subcarrier discriminator the 10 Hz subcarrier branch of the tests' LOCK profile could not hold SC_LOCKED in time. The joint tests now use a 25 Hz branch, and loop_unit runs mode 5 on their settings from B1I replica offsets of +0.23, -0.23 and +0.25 cycle, each reaching COHERENT without a fallback within 140 epochs (with the 10 Hz branch the +0.23 start falls back) | `make test` (loop_unit) |
+| a mode 1 run after a loss of lock repeats a first run from the same handoff (485.6 Hz and 0.015 tick off) bit for bit, with lock at epoch 190 in both | `make test` (loop_unit) |
+| the partial-sum loss path: psum_loss holds lnt_dump's outputs from the testbench, 40 of 72 integrations are dropped at the full dump queue and 39 partial sums lost in 24 LOST records, all counted and matched to the model; it kills mutant M015 | `make test-long` (psum_loss), `make mutants` (M015) |
 | loop path: 24 records presented in the same cycle are all committed within 1,303 core cycles (the limit is 10,000); lnt_disc takes 16 cycles per record and lnt_loop 51 to 54 | `make test` (loop_unit) |
 | target 4 (at least 95% of 200 trials in coherent lock within 400 epochs from 500 Hz and half a tick at 40 dB-Hz): mode 3 173 of 200 (86.5%, median 190 epochs), mode 5 58 of 200 reach COHERENT (29.0%); the floating-point model 175 and 57. 41 of 50 in pullin_unit (mode 3) | `make target4`, `make test` (pullin_unit) |
 | target 3 (range jitter within 10% of the floating-point model): RTL to model RMS ratio 0.997 to 1.017 at 40 and 50 dB-Hz for 1, 5 and 20 ms and at 30 dB-Hz for 5 and 20 ms; at 30 dB-Hz and 1 ms both lose the subcarrier chip. The right subcarrier chip in 10,000 of 10,000 epochs at 45 dB-Hz (target 99.9%) | `make target3` |
-| target 3 at 0 Hz apparent B1C Doppler through the bit-exact correlators, against an exact wipe-off: RMS ratio 1.03 at 40 dB-Hz and 1 ms, 1.07 at 5 ms, 1.10 at 20 ms, 1.36 at 50 dB-Hz and 1 ms (target 1.10); parked-carrier bias at most 0.002 cycle (0.027 with the previous table). Measured before this round's changes, which do not touch the correlators | `make carrier-study` |
+| target 3 at 0 Hz apparent B1C Doppler through the bit-exact correlators, against an exact wipe-off: RMS ratio 1.03 at 40 dB-Hz and 1 ms, 1.07 at 5 ms, 1.10 at 20 ms, 1.36 at 50 dB-Hz and 1 ms (target 1.10); parked-carrier bias at most 0.002 cycle | `make carrier-study` |
+| ranges at their ends: legacy B1I tracked at +49.9 kHz and -49.9 kHz moving outward at 300 Hz/s, every record bit-exact (b1i_doppler_ends); B1I and B1C searches at the edge bins of a plus or minus 50 kHz grid, every result matching the model (acq_edge_bins); tracking at 1/16 chip and at the largest E-L spacing of both codes (spacing_track, review case R14); samples of 2 to 8 bits in both formats through the correlators, 42 integrations bit-exact (corr_smp_formats) | `make test` |
+| joint mode at 0 Hz apparent B1C Doppler in closed loop (review case S1): COHERENT 73 epochs after the start, mean combined-delay error -0.004 T_s over 54 records (limit T_s/32), every record bit-exact; 49.5 million core cycles | `make test-long` (zero_doppler_loop) |
+| error paths and races: FIFO_OVERFLOW from a burst of fast sample edges, with SAMPLE_GAP, the status bits, the interrupt, GAP in the records and clean records after the clear (fifo_overflow); counter clears and write-one-to-clear swept over the round while a counter counts (counter_race); code words written just ahead of and behind running replicas with the specified outcome (code_write_live); CHIP_UNDERRUN on the code memory's own bench (162 underrun records) | `make test` |
 | acquisition: every host and sequencer result of acq_unit bit-exact to the model and within 0.3 tick and 250 Hz of the truth; one bin and pass take 32,038 to 32,332 cycles, so a full plus or minus 50 kHz search of 201 bins takes 0.134 s for B1I (8 passes) and 1.29 s for B1C (80 passes) at 400 MHz | `make test` (acq_unit) |
-| acquisition at the top level: host searches bit-exact to the model with the refusal counters, ACQ_DONE and the interrupt (acq_host); a B1C search beside 24 joint-mode channels with every loss and overflow counter at zero (acq_load); one B1I bin of 8 passes takes 256,118 cycles and one B1C bin of 80 passes 2,560,408, so a full plus or minus 50 kHz search of 201 bins takes 0.133 s for B1I and 1.29 s for B1C (acq_time); search, handoff and PLL lock for one B1I and one B1C channel started by ACQUIRE, handoffs 204 Hz and 39 Hz off (acq_acquire_lock) | `make test` (acq_host, acq_load), `make test-long` (acq_time, acq_acquire_lock) |
-| boundary: every register of the unit windows against the specification's tables (regs_map), every interrupt source raised by its own event (irq_sources), every record kind in rings that wrap and split (dma_rings), both resets alone with channels tracking and an access in the release cycle and the first cycle after it (reset_smp_tracking, reset_core_tracking), the worst host code-SRAM access 25 cycles against the 64-cycle limit with all 24 channels restarting (host_wait) | `make test` |
-| full-size synthesis at the ASAP7 slow corner: 874,540 cells (215,887 registers, 38 fakeram7_2048x39, 65 fakeregfile_128x64), 273,884 um2 (standard cells 128,550 um2); clk_core misses 400 MHz by 56 ps at ideal clocks (64 failing endpoints: the CORDIC iteration adders, the acquisition alignment remainder, the dump FLL products) and meets it by the layout estimate; clk_smp meets with 2,306 ps to spare; the netlist is built for 2,300 ps and timed against the 2,500 ps SDC | `make synth` |
+| acquisition at the top level: host searches bit-exact to the model with the refusal counters, ACQ_DONE and the interrupt (acq_host); a B1C search beside 24 joint-mode channels with every loss and overflow counter at zero (acq_load); one B1I bin of 8 passes takes 256,118 cycles and one B1C bin of 80 passes 2,560,408 (acq_time); search, handoff and PLL lock for one B1I and one B1C channel started by ACQUIRE (acq_acquire_lock) | `make test` (acq_host, acq_load), `make test-long` (acq_time, acq_acquire_lock) |
+| boundary: every register of the unit windows against the specification's tables (regs_map), every interrupt source raised by its own event (irq_sources), every record kind in rings that wrap and split (dma_rings), both resets alone with channels tracking and an access in the release cycle and the first cycle after it (reset_smp_tracking, reset_core_tracking), the worst host code-SRAM access 24 cycles against the 64-cycle limit with all 24 channels restarting (host_wait) | `make test` |
+| line and branch coverage per unit, over the seven unit benches and 19 of the 39 top-level tests of make test (the other 20 did not run for lack of time): every unit at 95.5% to 100% of lines and 95.3% to 100% of branches with the excluded points left out, and 74.0% (lnt_disc) to 100% raw; every unhit point has its reason in `dv/cov/exclusions.txt`. 95 of 147 cover points hit, 46 of them unhit without a reason, so the target fails | `make coverage` |
+| the slot scheduler's start write: a start write is never overwritten by the old generation's write-back and never shares the port with one, proved without a depth bound (about a minute). The delivery properties (once per channel per sample, the start sample, the record generation) are not decided: a 38-minute proof run did not end, and a bounded check passed to depth 24 cycles | `make formal` |
+| layout of five units at 400 MHz and 40 MHz with min and max delays on every port: every net routed, 0 DRC violations, no negative setup or hold slack at WC or BC, each routed netlist proved equivalent to its RTL. Worst clk_core slack setup WC 27.2 ps (lnt_meas), hold BC 4.6 ps (lnt_dma); 2 to 4.5 minutes a layout on 2 cores. Run on the RTL before this landing's changes to lnt_regs, lnt_code_mem, lnt_dma and lnt_acq_align | `make pnr` |
+| the synthesized lnt_top from unknown state: every control output known out of reset, and the AXI4-Lite test passes (30 s), on the netlist of the RTL before this landing | `make gate-sim` |
+| full-size synthesis at the ASAP7 slow corner, on the RTL before this landing: 874,540 cells (215,887 registers, 38 fakeram7_2048x39, 65 fakeregfile_128x64), 273,884 um2 (standard cells 128,550 um2); clk_core misses 400 MHz by 56 ps at ideal clocks (64 failing endpoints: the CORDIC iteration adders, the acquisition alignment remainder, the dump FLL products); clk_smp meets with 2,306 ps to spare; the netlist is built for 2,300 ps and timed against the 2,500 ps SDC. In a later run with the alignment remainder added in three slices (landed) and changes to lnt_disc and lnt_dump that did not land, every endpoint of the alignment had over 441 ps of slack | `make synth` |
 | synthesis lint of `lnt_top`: 0 errors, 0 warnings | `make elab` |
-| 30 mutant rows over all twelve units, all in CI: 27 killed, M020 proved equivalent, 2 survivors waived with their reasons in the table (M010 and M031, equivalent by inspection) | `make mutants` |
-| M020 proved equivalent to the unchanged RTL, from reset, with the Yosys equivalence passes | `make mutants-prove` |
+| 36 mutant rows, three for every unit, all in CI: @MUTANTS@; M020 and M031 proved equivalent with the Yosys equivalence passes, M010 waived as equivalent by inspection (its proof ran out of time) | `make mutants`, `make mutants-prove` |
 | lint clean on both RAM views, every waiver with a reason | `make lint` |
 | the macro view of the RAM wrappers matches the flop model on random traffic in both simulators | `make ram-views` |
-
-Coverage, formal proofs and layout are not run yet.
+| CI: @CITIME@ | `.ci/run` |
 
 ## Known issues
 
 | issue | reason |
 |---|---|
-| Target 4 is not met: 86.5% in mode 3 and 29.0% in mode 5 against 95% (`make target4`, `pullin_unit` and `target4_unit` in `dv/known_issues.txt`) | Two loop structures have been tried. The present one (frequency-pull phase, FLL over early, prompt and late, one-epoch FLL, two code corrections) misses in mode 3 by PLLs that lock too late to hold SEQ_DWELL_PLL epochs in time. In mode 5 the PLL re-locks on P_C at PLL_LOCK, SC_LOCKED needs about 50 epochs, and the code error left by pull-in is above T_s/4 for AMBIGUITY. The floating-point model misses the same trials |
+| Target 4 is not met: 86.5% in mode 3 and 29.0% in mode 5 against 95% (`make target4`, `pullin_unit` and `target4_unit` in `dv/known_issues.txt`) | Two loop structures have been tried. The present one (frequency-pull phase, FLL over early, prompt and late, one-epoch FLL, two code corrections) misses in mode 3 by PLLs that lock too late to hold SEQ_DWELL_PLL epochs in time. In mode 5 the PLL re-locks on P_C at PLL_LOCK, SC_LOCKED needs about 50 epochs, and the code error left by pull-in is above T_s/4 for AMBIGUITY. The floating-point model misses the same trials. The lock sequence of the plan is not built yet |
 | Target 3 is not met in two rows: at 30 dB-Hz and 1 ms the channel loses the subcarrier chip (the floating-point model too), and at 0 Hz apparent Doppler and 50 dB-Hz the carrier table's residual bias gives a ratio of 1.36 | the first needs a profile designed for 30 dB-Hz; the second about 0.0005 cycle of table bias, which no 3-bit table with a uniform dither reached |
-| The core clock misses 400 MHz by 56 ps at ideal clocks (64 endpoints), after two rounds of fixes (from 604 ps) | the remaining paths are the CORDIC iteration adders (the next direction waits for a 34-bit carry), the remainder step of the acquisition alignment and the dump FLL product assembly; synthesis variation between runs is about 100 ps, and synthesis at high effort gave 115 ps |
-| joint_coherent and joint_fallback failed on this round's tree: lock declared 6 epochs into PLL_LOCK, then SC_ENABLE for 50 epochs without SC_LOCKED holding SEQ_DWELL_SC epochs | not a fault of the RTL. The B1I replica phase against the B1C one at SC_ENABLE follows the start sample (about 0.36 cycle per sample), and the host's new register timing moved it to the edge of the non-coherent subcarrier discriminator, where the tests' 10 Hz subcarrier branch needs longer than SEQ_DWELL_SC + SEQ_LOSS_COUNT (the C++ reference channel on their settings failed 38 of 100 random starts). With a 25 Hz branch the reference reaches COHERENT in 999 of 1,000 starts and loop_unit checks the edge; joint_coherent has not been rerun with it, and the rerun of joint_fallback, whose first part is the same run, reached COHERENT 103 epochs after the start and had not ended when this was written |
-| joint_b1i_loss keeps SC_LOCKED and COHERENT after a 35 dB drop of B1I power, so fallback by a real loss of B1I power is not shown | the subcarrier lock metric of the drop is expected near 0.24 against a 0.6 threshold; not traced yet |
-| acq_reacq fails: a mode 1 channel handed off again after an outage pulls in but never declares PLL lock, its word drifting about 0.5 Hz per epoch; acq_reacq_all (all 24 channels lose lock and are reacquired) was run once with too short a pull-in dwell and has not been rerun | the same settings lock from a 204 Hz handoff in acq_acquire_lock, so the second run of a channel is suspected; not traced yet. The second takes about 116 million core cycles |
-| Of the long closed-loop tests (`make test-long`), only loop_b1c_lock, joint_coherent and joint_fallback were rerun after this round's pipeline changes in lnt_disc, lnt_loop and lnt_dump | each takes up to half an hour; the loop-path benches in `make test` check the words of the changed units bit for bit |
-| Synthesis slack varies by about 100 ps between runs of unchanged logic | a path with under about 100 ps of slack cannot be called safe from one run |
-| The model-checking stage of `dv/mutants/prove.py` has never run on a row | M020 was proved without it; M010 and M031 stay waived by inspection because their proofs did not finish |
-| The formal proof of the slot scheduler's exactly-once delivery is not run | the property exists as SVA in the `lnt_nco` checker only |
-| Line and branch coverage is not measured | planned with the block complete |
-| CI takes longer than the 10-minute aim: a clean-clone run took 24 minutes on 8 cores with three long simulations running beside it, and its work is about 6,400 s of CPU, so at least about 13 minutes on an idle 8-core machine | the top-level simulator runs are about 2,500 s of it (the tests of a million core cycles or more already run in one simulator only), the Verilator builds about 720 and the mutants about 1,500, of which M015's psum_loss runs about 11 million core cycles |
-| A symbol record does not appear in full_load at seed 1, and the record FIFO's peak occupancy is not visible, so the margin of review case R20 is shown only by RECFIFO_OVERFLOW at zero | no B1I bit completes in the 22-epoch run; the FIFO has no peak register |
+| The core clock misses 400 MHz by 56 ps at ideal clocks (64 endpoints) in the last synthesis of the landed RTL | the CORDIC iteration adders and the dump FLL products. Iterations split over two stages and a longer dump FLL pipeline brought a run to 5.2 ps short (1 endpoint, in lnt_dma) with 75 endpoints under 100 ps, but they change lnt_disc and lnt_dump and did not land, because the long tests could not be rerun on them. That tree also showed that the longer dump pipeline needs a symbol-queue reserve of 10 instead of 8: psum_loss overflowed the symbol queue with 8 |
+| The fixes for a loss of B1I power, for STALE_DROP at an ordinary loss of lock and for clearing CTRL.TRACK_EN did not land: joint_b1i_loss keeps SC_LOCKED and COHERENT after a 35 dB drop of B1I power, STALE_DROP can count one at an ordinary loss of lock, and clearing CTRL.TRACK_EN does not withdraw the requests of channels already stopped | each changes lnt_disc or lnt_chan_seq, and the long tests could not be rerun on them within the landing. The causes are known: the subcarrier lock metric is Jbar over Kbar, two B1I terms that fall together, and measured against the PLL prompt's signal power it clears SC_LOCKED 3 epochs after the drop on the loop bench; the sequencer's last request as it leaves tracking reaches lnt_loop after the stop has moved the generation on; TRACK_EN's fall stops only running and starting channels |
+| joint_coherent and joint_fallback are listed as failing | both failed when the host's register timing moved the start sample, which put the B1I replica phase at SC_ENABLE near the edge of the non-coherent subcarrier discriminator, where the tests' 10 Hz subcarrier branch could not hold SC_LOCKED in time. The tests now use a 25 Hz branch and joint_coherent_ci passes with it; neither long test has run to its end since |
+| acq_reacq and acq_reacq_all are not shown passing | a pull-in of 70 epochs was too short for a mode 1 handoff about 485 Hz off, for a first run as much as for a run after a loss, so the test now pulls in for 140 epochs; neither has run to its end since. In the last partial run of acq_reacq the reacquisition was handed off 504.1 Hz from the truth, past the 500 Hz bound its handoff check applies, which the confirmation search should keep near 250 Hz; not traced |
+| late_update fails: with lnt_dump's integration output held over two dumps of two closed-loop pilot channels, LATE_UPDATE counts 2 as expected, but the one-record-per-channel assertions of lnt_disc and lnt_chan_seq fail when a channel's two queued integrations follow each other, and one channel ends 60 Hz off | the dump queue allows 32 integrations, and a late update needs a backlog, but lnt_disc and lnt_chan_seq assume one integration of a channel in flight; the specification does not state that limit. Not fixed |
+| The long tests of `make test-long` were not run on this tree | a run on a tree with this landing's changes and the unlanded lnt_disc, lnt_dump and lnt_chan_seq changes did not finish in the time (the simulator ran at under 6,000 cycles a second beside the other work); acq_time passed in it and psum_loss failed on the symbol-queue reserve named above |
+| The delivery proof of the slot scheduler is not decided, so `make formal` fails; CI runs the decided proof of the start write only | a 38-minute proof run did not end; the bounded check passed to depth 24. There is no parameter for a smaller scheduler |
+| `make coverage` fails: 46 of 147 cover points are unhit without a reason, and the coverage run covered only 19 of the 39 top-level tests of make test | the run did not finish in the time; the reasons in `dv/cov/exclusions.txt` speak of that set |
+| M010 stays waived as equivalent by inspection | its proof with a harness of its own ran out of its 900 s |
+| The loop bandwidths at the ends of their ranges (PLL 1 and 40 Hz, DLL 0.05 and 5 Hz, FLL 1 and 20 Hz at N = 1 and 20), joint mode at plus or minus 49.9 kHz, and CHIP_UNDERRUN at the top level are not tested | not reached; the refill of the prefetch buffers has the SRAM port first, so no event at the ports causes an underrun |
+| B1C data symbol records do not appear in full_load | the specification forms them in mode 4 only, and full_load runs every channel in joint mode |
+| The synthesis, layout and netlist figures are of the RTL before this landing | the landing changes lnt_regs, lnt_code_mem, lnt_dma and lnt_acq_align; the layouts took about 20 minutes and the full synthesis several, and were not rerun |
+| Synthesis slack varies by about 100 ps between runs of changed logic | two runs of one tree gave the same netlist, but a path untouched by a change moved from 326 to -73 ps between runs with changes elsewhere |
 | psum_loss reaches the partial-sum loss path only by holding lnt_dump's outputs from the testbench | the dump queue drops integrations rather than hold lnt_dump back, and the record path drops records rather than hold the queue, so no port stall reaches the FIFOs |
-| STALE_DROP can count one at an ordinary loss of lock | the sequencer's last request as it leaves tracking carries the current generation, and if lnt_loop takes it only after the stop, it is an old-generation request |
-| lnt_regs learns that a held code-SRAM write has had the port by reading CODE_STATUS over the register bus between host accesses | a dedicated signal from lnt_code_mem would be plainer |
+| Only the measurement and acquisition windows use the register-slave cell | the other windows belong to units on the loop path or have a different response (the code memory's held write, the NCO's staging), and were left for a landing with the long tests |
 | Detection at 35 dB-Hz from one 4 ms snapshot is not reliable, so acq_unit asserts detection at 45 dB-Hz and checks 35 dB-Hz bit for bit only; a LOOP_F_TICK change during a search and a cancel in the last cycles of a replay are not covered | the peak and the second peak are about equal at 35 dB-Hz in the model |
 | The acquisition replica advances at most one hypothesis per group, so LOOP_F_TICK must stay below 429,496,730 (about twice the nominal rate) | the specified replay formula allows more |
-| Clearing CTRL.TRACK_EN does not withdraw the acquisition requests of channels that are already stopped | the specification says it stops running and starting channels |
 | The model chooses the FLL prompt of modes 2 and 5 per partial sum, while the RTL and the specification choose it per epoch from its first half | they differ only if the state changes between the two halves of an epoch, which no test reaches |
-| The NCO words of each integration ride the slot stream, the partial-sum FIFOs and the dump pipeline, about 16,000 flop bits, and the NCO contexts sit in flops (about 1,300 um2 more than the mostly empty macros they replaced) | a 24-entry RAM written by `lnt_nco` at each dump and read by `lnt_dump` would save most of the first; the platform has no shallower register-file macro |
+| The NCO words of each integration ride the slot stream, the partial-sum FIFOs and the dump pipeline, about 16,000 flop bits, and the NCO contexts sit in flops | a 24-entry RAM written by `lnt_nco` at each dump and read by `lnt_dump` would save most of the first; the platform has no shallower register-file macro |
 | Each engine's partial-sum FIFO is several thousand bits of flops, above the 4,096-bit line for flops | an 8-deep FIFO would leave a 128-row register-file macro mostly empty |
 | A loop write landing in the cycle that a dump closes, and a B1I bit transition mid-integration in automatic operation, have no top-level test | the loop cannot be aimed at one cycle from the testbench, and the bit grid keeps automatic integrations on bit edges; bit_edge covers the transition in manual operation |
-| ACQ_DONE is not part of irq_sources, and FIFO_OVERFLOW, CHIP_UNDERRUN and LATE_UPDATE are never raised at the top level | acq_host checks ACQ_DONE on the pin and its clear; the other three have no event the testbench can cause within specified operation |
+| The `one` tests of make test and the long tests are not run in Verilator, and neither are the Verilator runs of `make test-long-full` | each takes Verilator about two and a half times as long as the simulator |
