@@ -39,8 +39,9 @@ constexpr unsigned kCoherentEpochs = 10;
 // from a +0.23 cycle start.
 constexpr double kScEnableHz = 25.0;
 
-// Epochs from the start sample to 10 epochs in COHERENT, a bound on the run
-// with margin over the 100 to 120 epochs these settings take
+// Epochs from the start sample to 10 epochs in COHERENT, a bound on the run.
+// A run of joint_fallback on these settings reached COHERENT 103 epochs after
+// the start.
 constexpr uint64_t kJointMaxEpochs = 150;
 
 struct ModeCase {
