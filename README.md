@@ -128,9 +128,9 @@ lnt_dump, lnt_disc, lnt_loop or lnt_chan_seq.
 | target 4 (at least 95% of 200 trials in coherent lock within 400 epochs from 500 Hz and half a tick at 40 dB-Hz): mode 3 173 of 200 (86.5%, median 190 epochs), mode 5 58 of 200 reach COHERENT (29.0%); the floating-point model 175 and 57. 41 of 50 in pullin_unit (mode 3) | `make target4`, `make test` (pullin_unit) |
 | target 3 (range jitter within 10% of the floating-point model): RTL to model RMS ratio 0.997 to 1.017 at 40 and 50 dB-Hz for 1, 5 and 20 ms and at 30 dB-Hz for 5 and 20 ms; at 30 dB-Hz and 1 ms both lose the subcarrier chip. The right subcarrier chip in 10,000 of 10,000 epochs at 45 dB-Hz (target 99.9%) | `make target3` |
 | target 3 at 0 Hz apparent B1C Doppler through the bit-exact correlators, against an exact wipe-off: RMS ratio 1.03 at 40 dB-Hz and 1 ms, 1.07 at 5 ms, 1.10 at 20 ms, 1.36 at 50 dB-Hz and 1 ms (target 1.10); parked-carrier bias at most 0.002 cycle | `make carrier-study` |
-| ranges at their ends: legacy B1I tracked at +49.9 kHz and -49.9 kHz moving outward at 300 Hz/s, every record bit-exact (b1i_doppler_ends); B1I and B1C searches at the edge bins of a plus or minus 50 kHz grid, every result matching the model (acq_edge_bins); tracking at 1/16 chip and at the largest E-L spacing of both codes (spacing_track, review case R14); samples of 2 to 8 bits in both formats through the correlators, 42 integrations bit-exact (corr_smp_formats) | `make test` |
+| ranges at their ends: legacy B1I tracked at +49.9 kHz and -49.9 kHz moving outward at 300 Hz/s, every record bit-exact (b1i_doppler_ends); B1I and B1C searches at the edge bins of a plus or minus 50 kHz grid, every result matching the model (acq_edge_bins); tracking at 1/16 chip and at the largest E-L spacing of both codes (spacing_track, review case R14); samples of 2 to 8 bits in both formats through the correlators, 42 integrations bit-exact (corr_smp_formats). Each passed in the simulator on the RTL of the previous landing | `make test-long` |
 | joint mode at 0 Hz apparent B1C Doppler in closed loop (review case S1): COHERENT 73 epochs after the start, mean combined-delay error -0.004 T_s over 54 records (limit T_s/32), every record bit-exact; 49.5 million core cycles | `make test-long` (zero_doppler_loop) |
-| error paths and races: FIFO_OVERFLOW from a burst of fast sample edges, with SAMPLE_GAP, the status bits, the interrupt, GAP in the records and clean records after the clear (fifo_overflow); counter clears and write-one-to-clear swept over the round while a counter counts (counter_race); code words written just ahead of and behind running replicas with the specified outcome (code_write_live); CHIP_UNDERRUN on the code memory's own bench (162 underrun records) | `make test` |
+| error paths and races: FIFO_OVERFLOW from a burst of fast sample edges, with SAMPLE_GAP, the status bits, the interrupt, GAP in the records and clean records after the clear (fifo_overflow); counter clears and write-one-to-clear swept over the round while a counter counts (counter_race); CHIP_UNDERRUN on the code memory's own bench (162 underrun records); code words written just ahead of and behind running replicas with the specified outcome (code_write_live, in the simulator on the RTL of the previous landing) | `make test`, `make test-long` (code_write_live) |
 | acquisition: every host and sequencer result of acq_unit bit-exact to the model and within 0.3 tick and 250 Hz of the truth; one bin and pass take 32,038 to 32,332 cycles, so a full plus or minus 50 kHz search of 201 bins takes 0.134 s for B1I (8 passes) and 1.29 s for B1C (80 passes) at 400 MHz | `make test` (acq_unit) |
 | acquisition at the top level: host searches bit-exact to the model with the refusal counters, ACQ_DONE and the interrupt (acq_host); a B1C search beside 24 joint-mode channels with every loss and overflow counter at zero (acq_load); one B1I bin of 8 passes takes 256,118 cycles and one B1C bin of 80 passes 2,560,408 (acq_time); search, handoff and PLL lock for one B1I and one B1C channel started by ACQUIRE (acq_acquire_lock) | `make test` (acq_host, acq_load), `make test-long` (acq_time, acq_acquire_lock) |
 | boundary: every register of the unit windows against the specification's tables (regs_map), every interrupt source raised by its own event (irq_sources), every record kind in rings that wrap and split (dma_rings), both resets alone with channels tracking and an access in the release cycle and the first cycle after it (reset_smp_tracking, reset_core_tracking), the worst host code-SRAM access 24 cycles against the 64-cycle limit with all 24 channels restarting (host_wait) | `make test` |
