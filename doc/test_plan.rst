@@ -357,13 +357,13 @@ counters at the end.
        prefetch rule these change over exactly, so every integration matches
        the model with the write applied. A word inside the 32-chip buffer
        changes over at a chip the specification leaves open, and is not
-       written
+       written (long, make test-long)
    * - corr_smp_formats
      - Every sample width from 2 to 8 bits in two's complement and
        sign-magnitude, with the source quantized to it and random upper bits.
        A legacy, a pilot and a joint channel run for an epoch at each format,
        every sample is checked against the sample-path model and every
-       integration against the correlator model
+       integration against the correlator model (long, make test-long)
 
 Closed loop and DMA
 -------------------
@@ -400,12 +400,12 @@ not been run since.
        40 Hz and up to 0.1 tick off (0.012 and 0.025 tick at 1/16 chip).
        Every record matches the replay, and at the end the carrier is within
        92% of the handoff error and the code within 0.06 tick of the signal
-       (R14)
+       (R14) (long, make test-long)
    * - b1i_doppler_ends
      - Legacy B1I at +49.9 kHz and -49.9 kHz apparent Doppler, each moving
        outward at 300 Hz/s (about 6 g), tracked for 14 epochs in PULL_IN from
        handoffs 40 Hz and 0.1 tick off, with the checks of spacing_track.
-       Joint mode at these Doppler values is not run yet
+       Joint mode at these Doppler values is not run yet (long, make test-long)
    * - late_update
      - Two pilot channels in closed loop with the integration output held
        over two dumps. LATE_UPDATE counts exactly one late update per channel,
@@ -415,7 +415,7 @@ not been run since.
        issue: LATE_UPDATE reads 2 as expected, but the one-record-per-channel
        assertions of lnt_disc and lnt_chan_seq fail as the two queued
        integrations of a channel follow each other, and one channel ends
-       60 Hz off after a 40 Hz handoff
+       60 Hz off after a 40 Hz handoff (long, make test-long)
    * - loop_stall
      - The run at -200 Hz with all 24 channels running and AXI stalls of up
        to 800 cycles, no record lost (long, R20)
@@ -475,7 +475,8 @@ not been run since.
 Corner cases
 ------------
 
-These tests exist and run in make test, in the team simulator only.
+These tests exist and run in make test, in the team simulator only, except
+those whose row says make test-long.
 
 .. list-table::
    :header-rows: 1
@@ -544,7 +545,7 @@ These tests exist and run in make test, in the team simulator only.
      - Host searches of the two outermost 500 Hz bins at each end of a grid
        from -50 kHz to +50 kHz, with B1I at -49.9 kHz and at +49.9 kHz, and
        of the +50 kHz bin alone with B1C at +49.9 kHz. Each result matches the
-       acquisition model, and a detection lies within a bin of the truth
+       acquisition model, and a detection lies within a bin of the truth (long, make test-long)
 
 Modes in closed loop
 --------------------
@@ -893,21 +894,22 @@ exist. The rest of the table and the testbench covergroups are planned.
 Formal
 ======
 
-SymbiYosys will prove the slot scheduler's exactly-once delivery on lnt_nco at
-a reduced size (one engine and a few slots), with a sample source that can
-stall and channel starts at any cycle. The properties are that each sample
-reaches each active slot exactly once and in order, that a start commit takes
-the place of that slot's write-back and no other write-back is lost, and that
-host and loop writes never meet a write-back. We aim for an unbounded proof by
-induction, and a bounded result states its depth. Each property is also
-written as concurrent SVA in the lnt_nco checker and runs in every simulation.
+SymbiYosys proves the slot scheduler's exactly-once delivery on the scheduler,
+the start module and the three NCO lanes at full size, because the package
+fixes the numbers of engines and slots (dv/formal/README.rst). The start-write
+properties (a start write is never overwritten by the old generation's
+write-back and never shares the port with one) are proved without a depth
+bound in about a minute, and CI runs that proof. The delivery properties (one
+record per channel per sample, the start sample, the record generation) are
+not decided: a 38-minute proof run did not end, and a bounded check passed to
+depth 24 cycles. Each property is also written as concurrent SVA in the
+lnt_nco_once checker and runs in every simulation.
 
 Further candidates, in the same way, are the shadow pending flag (an update is
 neither lost nor applied twice when a set meets a clear), the code SRAM port
 (a prefetch request is served within its deadline) and the record FIFO
 (nothing lost or duplicated). The SVA forms exist and run in every
-simulation; the proofs are planned and not run, and the formal target is not
-in CI.
+simulation; their proofs are not written yet.
 
 
 Mutants
@@ -916,7 +918,8 @@ Mutants
 Mutants are deliberate one-line faults in the RTL, used to check that the tests
 catch real bugs. Each is applied to a copy of the RTL under the build folder,
 never to the tree itself, and run against the test named for it. There are 30
-in all across the units, half of them in control logic.
+in all across the units, half of them in control logic, and six more rows
+bring every unit to three.
 
 A script draws the lines with shuf from a fixed random source and picks each
 line's fault from a fixed list of operators (for example a comparison turned
@@ -932,7 +935,9 @@ survivor gets a new test or is proved equivalent to the unchanged RTL with the
 Yosys equivalence passes (make mutants-prove), and at most two others may be
 waived, each with its reason.
 
-The 30 rows are drawn for every unit, and every unit's share runs in CI.
+The 36 rows are drawn for every unit, and every unit's share runs in CI.
+M020 and M031 are proved equivalent and M010 is waived by inspection, because
+its proof ran out of time.
 
 
 Runs
@@ -960,8 +965,9 @@ Runs
      - make test with every test and bench in both simulators
      - On demand
    * - test-long
-     - The tests marked long, in both simulators: the closed-loop runs to
-       lock and the mode tests
+     - The tests marked long, in the simulator: the closed-loop runs to lock,
+       the mode tests and the longer corner and range tests
+       (test-long-full adds Verilator)
      - Outside CI
    * - full-load
      - full_load, targets 1 and 2, in both simulators
@@ -975,15 +981,16 @@ Runs
        combinational loop, undriven or multiply driven net
      - CI, now
    * - mutants
-     - All 30 rows of the mutant table, as above, each beside the run of its
+     - All 36 rows of the mutant table, as above, each beside the run of its
        test on the unchanged RTL in the same call
      - CI, now
    * - coverage
-     - Line, branch and cover-point coverage from the Verilator build
-     - Planned, not run
+     - Line, branch and cover-point coverage from the Verilator build, with a
+       report per unit (dv/cov/README.rst)
+     - Outside CI; run over part of make test, fails on unhit cover points
    * - formal
      - The SymbiYosys proofs
-     - Planned, not run
+     - CI for the start-write proof; the delivery proof is undecided
    * - pnr
      - Synthesis, place and route at both corners, equivalence of each routed
        netlist to its RTL, one top-level test on the synthesized netlist, and a
