@@ -158,8 +158,9 @@ plan.
      - Minor
      - The B1I spacing range is 1/16 to 1.5 chips.
      - axil (register limits), spacing_limits (dumps at both ends of both
-       ranges), spacing_track (closed-loop tracking at 1/16 and 24/16 B1I chip
-       and at 1/16 and 8/16 B1C chip, every record matching the replay)
+       ranges), spacing_track (make test-long, closed-loop tracking at 1/16
+       and 24/16 B1I chip and at 1/16 and 8/16 B1C chip, every record matching
+       the replay)
    * - R15. 24 channels that lose lock together meet a 4-entry acquisition
        queue.
      - Minor
@@ -168,8 +169,9 @@ plan.
      - seq_unit (a pending request per channel, taken in turn, cancelled on a
        stop), acq_unit (a channel left waiting while the queue is full),
        reacq_request (REQ_PENDING and CHAN_EVENT at the top level with the
-       queue full). All 24 channels losing lock at once at the top level is
-       not run yet
+       queue full). acq_reacq_all (make test-long) loses lock on all 24
+       channels at once at the top level; it has not run to its end with its
+       present pull-in
    * - R16. A secondary-code SRAM of 65,536 bits holds 36 pilot secondary codes,
        fewer than the 63 PRNs.
      - Minor
