@@ -116,10 +116,10 @@ lnt_dump, lnt_disc, lnt_loop or lnt_chan_seq.
 
 | result | make target |
 |---|---|
-| @TESTCOUNT@ | `make test` |
+| 6 model self-tests, 44 top-level tests (32 of them in the simulator only) and 7 unit testbenches (acq_unit in Verilator only): in the clean-clone CI run, which also held joint_coherent_ci, 73 passed, 2 known (pullin_unit in both simulators) and 1 failed (joint_coherent_ci on its 600 s time-out, now in make test-long) | `make test` |
 | targets 1 and 2: full_load runs 24 joint-mode channels in closed loop, beside a 201-bin B1C search, with the AXI4 write channels stalled for random spans of 1 to 800 cycles. The channels start up to 5 Hz and 0.05 tick off, are all in a subcarrier state (SC_ENABLE or later) before the measured 20.25 ms window and all in COHERENT by its end. Every loss and overflow counter reads 0, and 648 dump, 624 measurement and 24 B1I symbol records match the model bit for bit. The record FIFO peaked at 236 of its 1,024 words (DMA_FIFO_PEAK), which is the peak of this stimulus, not of the worst burst of review case R20. About 11 million core cycles, passed in the simulator | `make full-load` |
 | the same at CI length: full_load_ci measures a 2.25 ms window with all 24 channels in SC_ENABLE or AMBIGUITY (none yet in COHERENT), every counter 0 and every record bit-exact; recfifo_peak checks the peak register (492 words with both write channels held, held through the drain, 0 after a write on an empty FIFO) | `make test` |
-| joint mode from a host start to COHERENT with the combined delay checked against the signal: joint_coherent_ci (10 Hz and 0.02 tick, 20-epoch pull-in) reaches COHERENT 60 epochs after the start, with 6 records within 0.037 T_s of the signal's code delay (26.5 million core cycles) | `make test` |
+| joint mode from a host start to COHERENT with the combined delay checked against the signal: joint_coherent_ci (10 Hz and 0.02 tick, 20-epoch pull-in) reaches COHERENT 60 epochs after the start, with 6 records within 0.037 T_s of the signal's code delay (26.5 million core cycles, passed in the simulator on the RTL of the previous landing) | `make test-long` |
 | one B1C pilot channel to PLL lock with every record bit-exact: loop_b1c_lock_ci from 3 Hz off, lock held 12.9 epochs after the start | `make test` |
 | the joint tests at their start sample: the B1I replica phase at SC_ENABLE follows the start sample (about 0.36 cycle a sample), and from the edge of the non-coherent subcarrier discriminator the 10 Hz subcarrier branch of the tests' LOCK profile could not hold SC_LOCKED in time. The joint tests now use a 25 Hz branch, and loop_unit runs mode 5 on their settings from B1I replica offsets of +0.23, -0.23 and +0.25 cycle, each reaching COHERENT without a fallback within 140 epochs (with the 10 Hz branch the +0.23 start falls back) | `make test` (loop_unit) |
 | a mode 1 run after a loss of lock repeats a first run from the same handoff (485.6 Hz and 0.015 tick off) bit for bit, with lock at epoch 190 in both | `make test` (loop_unit) |
@@ -140,10 +140,10 @@ lnt_dump, lnt_disc, lnt_loop or lnt_chan_seq.
 | the synthesized lnt_top from unknown state: every control output known out of reset, and the AXI4-Lite test passes (30 s), on the netlist of the RTL before this landing | `make gate-sim` |
 | full-size synthesis at the ASAP7 slow corner, on the RTL before this landing: 874,540 cells (215,887 registers, 38 fakeram7_2048x39, 65 fakeregfile_128x64), 273,884 um2 (standard cells 128,550 um2); clk_core misses 400 MHz by 56 ps at ideal clocks (64 failing endpoints: the CORDIC iteration adders, the acquisition alignment remainder, the dump FLL products); clk_smp meets with 2,306 ps to spare; the netlist is built for 2,300 ps and timed against the 2,500 ps SDC. In a later run with the alignment remainder added in three slices (landed) and changes to lnt_disc and lnt_dump that did not land, every endpoint of the alignment had over 441 ps of slack | `make synth` |
 | synthesis lint of `lnt_top`: 0 errors, 0 warnings | `make elab` |
-| 36 mutant rows, three for every unit, all in CI: @MUTANTS@; M020 and M031 proved equivalent with the Yosys equivalence passes, M010 waived as equivalent by inspection (its proof ran out of time) | `make mutants`, `make mutants-prove` |
+| 36 mutant rows, three for every unit, all in CI: in the clean-clone CI run 32 killed@M015@; M020 and M031 proved equivalent with the Yosys equivalence passes, M010 waived as equivalent by inspection (its proof ran out of time) | `make mutants`, `make mutants-prove` |
 | lint clean on both RAM views, every waiver with a reason | `make lint` |
 | the macro view of the RAM wrappers matches the flop model on random traffic in both simulators | `make ram-views` |
-| CI: @CITIME@ | `.ci/run` |
+| CI: a clean-clone run of `.ci/run` on 8 cores, of this tree with joint_coherent_ci still in make test, had lint, elaboration, the formal start-write proof (73 s), every test but joint_coherent_ci and 35 of the 36 mutant rows done after 30 minutes; joint_coherent_ci failed on its 600 s time-out and moved to make test-long. The run was not repeated without it. Its time on a 2-core machine was not measured | `.ci/run` |
 
 ## Known issues
 
@@ -165,6 +165,8 @@ lnt_dump, lnt_disc, lnt_loop or lnt_chan_seq.
 | The synthesis, layout and netlist figures are of the RTL before this landing | the landing changes lnt_regs, lnt_code_mem, lnt_dma and lnt_acq_align; the layouts took about 20 minutes and the full synthesis several, and were not rerun |
 | Synthesis slack varies by about 100 ps between runs of changed logic | two runs of one tree gave the same netlist, but a path untouched by a change moved from 326 to -73 ps between runs with changes elsewhere |
 | psum_loss reaches the partial-sum loss path only by holding lnt_dump's outputs from the testbench | the dump queue drops integrations rather than hold lnt_dump back, and the record path drops records rather than hold the queue, so no port stall reaches the FIFOs |
+| CI takes about 30 minutes on 8 cores, at the limit, and its time on 2 cores is not measured | the top-level simulator runs and the 36 mutant rows are most of its work; the longest single chain is M015 on psum_loss (about 11 million core cycles twice) |
+| joint_coherent_ci is not in CI | it needs over half an hour beside the other CI jobs on 8 cores (8.1 of its 26.5 million cycles in 600 s), past the 30-minute limit; a joint run short enough for CI is not written yet |
 | Only the measurement and acquisition windows use the register-slave cell | the other windows belong to units on the loop path or have a different response (the code memory's held write, the NCO's staging), and were left for a landing with the long tests |
 | Detection at 35 dB-Hz from one 4 ms snapshot is not reliable, so acq_unit asserts detection at 45 dB-Hz and checks 35 dB-Hz bit for bit only; a LOOP_F_TICK change during a search and a cancel in the last cycles of a replay are not covered | the peak and the second peak are about equal at 35 dB-Hz in the model |
 | The acquisition replica advances at most one hypothesis per group, so LOOP_F_TICK must stay below 429,496,730 (about twice the nominal rate) | the specified replay formula allows more |
