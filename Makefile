@@ -553,9 +553,12 @@ mutant_library = $(if $(filter %_unit,$(1)),$(UNIT_LIB_BUILD)/$(1)/lib.ok,$(DPI_
 $(foreach row,$(MUTANT_ROWS),$(eval \
   $(MUTANT_DIR)/$(call mutant_id,$(row)).outcome: $(call mutant_library,$(call mutant_test,$(row)))))
 
-# When one call makes both the mutants and the tests, the longest run of make
-# test starts ahead of the mutant rows, so that it does not end the call late.
-MUTANTS_AFTER = $(if $(filter test,$(MAKECMDGOALS)),$(BUILD)/test/sim/full_load_ci.result)
+# The longest chain of the mutants (M015 and its test psum_loss, about 11
+# million core cycles each) starts first, and when one call makes both the
+# mutants and the tests, so does the longest run of make test, so that
+# neither ends the call late.
+MUTANTS_AFTER = $(MUTANT_DIR)/M015.outcome $(BUILD)/test/sim/psum_loss.result \
+  $(if $(filter test,$(MAKECMDGOALS)),$(BUILD)/test/sim/full_load_ci.result)
 
 mutants: $(MUTANTS_AFTER) $(foreach row,$(MUTANT_ROWS),$(MUTANT_DIR)/$(call mutant_id,$(row)).outcome \
   $(call mutant_result,$(call mutant_test,$(row))))

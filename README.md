@@ -140,10 +140,10 @@ lnt_dump, lnt_disc, lnt_loop or lnt_chan_seq.
 | the synthesized lnt_top from unknown state: every control output known out of reset, and the AXI4-Lite test passes (30 s), on the netlist of the RTL before this landing | `make gate-sim` |
 | full-size synthesis at the ASAP7 slow corner, on the RTL before this landing: 874,540 cells (215,887 registers, 38 fakeram7_2048x39, 65 fakeregfile_128x64), 273,884 um2 (standard cells 128,550 um2); clk_core misses 400 MHz by 56 ps at ideal clocks (64 failing endpoints: the CORDIC iteration adders, the acquisition alignment remainder, the dump FLL products); clk_smp meets with 2,306 ps to spare; the netlist is built for 2,300 ps and timed against the 2,500 ps SDC. In a later run with the alignment remainder added in three slices (landed) and changes to lnt_disc and lnt_dump that did not land, every endpoint of the alignment had over 441 ps of slack | `make synth` |
 | synthesis lint of `lnt_top`: 0 errors, 0 warnings | `make elab` |
-| 36 mutant rows, three for every unit, all in CI: in the clean-clone CI run 32 killed@M015@; M020 and M031 proved equivalent with the Yosys equivalence passes, M010 waived as equivalent by inspection (its proof ran out of time) | `make mutants`, `make mutants-prove` |
+| 36 mutant rows, three for every unit, all in CI: in the clean-clone CI run 33 killed and all 36 counted; M020 and M031 proved equivalent with the Yosys equivalence passes, M010 waived as equivalent by inspection (its proof ran out of time) | `make mutants`, `make mutants-prove` |
 | lint clean on both RAM views, every waiver with a reason | `make lint` |
 | the macro view of the RAM wrappers matches the flop model on random traffic in both simulators | `make ram-views` |
-| CI: a clean-clone run of `.ci/run` on 8 cores, of this tree with joint_coherent_ci still in make test, had lint, elaboration, the formal start-write proof (73 s), every test but joint_coherent_ci and 35 of the 36 mutant rows done after 30 minutes; joint_coherent_ci failed on its 600 s time-out and moved to make test-long. The run was not repeated without it. Its time on a 2-core machine was not measured | `.ci/run` |
+| CI: a clean-clone run of `.ci/run` on 8 cores, of this tree with joint_coherent_ci still in make test, took 34 minutes (2,065 s): lint, elaboration and the formal start-write proof (73 s) passed, the mutants 36 of 36, and make test failed only on joint_coherent_ci's 600 s time-out, which moved it to make test-long. The run was not repeated without it, so the time of this tree's CI is not measured; the last mutant row (M015 on psum_loss) ended the run. Its time on a 2-core machine was not measured | `.ci/run` |
 
 ## Known issues
 
@@ -165,7 +165,7 @@ lnt_dump, lnt_disc, lnt_loop or lnt_chan_seq.
 | The synthesis, layout and netlist figures are of the RTL before this landing | the landing changes lnt_regs, lnt_code_mem, lnt_dma and lnt_acq_align; the layouts took about 20 minutes and the full synthesis several, and were not rerun |
 | Synthesis slack varies by about 100 ps between runs of changed logic | two runs of one tree gave the same netlist, but a path untouched by a change moved from 326 to -73 ps between runs with changes elsewhere |
 | psum_loss reaches the partial-sum loss path only by holding lnt_dump's outputs from the testbench | the dump queue drops integrations rather than hold lnt_dump back, and the record path drops records rather than hold the queue, so no port stall reaches the FIFOs |
-| CI takes about 30 minutes on 8 cores, at the limit, and its time on 2 cores is not measured | the top-level simulator runs and the 36 mutant rows are most of its work; the longest single chain is M015 on psum_loss (about 11 million core cycles twice) |
+| CI took 34 minutes on 8 cores with joint_coherent_ci in it, over the 30-minute limit; without it the time is not measured, and its time on 2 cores is not measured either | the top-level simulator runs and the 36 mutant rows are most of its work; the longest single chain is M015 on psum_loss (about 11 million core cycles twice) |
 | joint_coherent_ci is not in CI | it needs over half an hour beside the other CI jobs on 8 cores (8.1 of its 26.5 million cycles in 600 s), past the 30-minute limit; a joint run short enough for CI is not written yet |
 | Only the measurement and acquisition windows use the register-slave cell | the other windows belong to units on the loop path or have a different response (the code memory's held write, the NCO's staging), and were left for a landing with the long tests |
 | Detection at 35 dB-Hz from one 4 ms snapshot is not reliable, so acq_unit asserts detection at 45 dB-Hz and checks 35 dB-Hz bit for bit only; a LOOP_F_TICK change during a search and a cancel in the last cycles of a replay are not covered | the peak and the second peak are about equal at 35 dB-Hz in the model |
