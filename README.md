@@ -143,7 +143,7 @@ lnt_dump, lnt_disc, lnt_loop or lnt_chan_seq.
 | 36 mutant rows, three for every unit, all in CI: in the clean-clone CI run 33 killed and all 36 counted; M020 and M031 proved equivalent with the Yosys equivalence passes, M010 waived as equivalent by inspection (its proof ran out of time) | `make mutants`, `make mutants-prove` |
 | lint clean on both RAM views, every waiver with a reason | `make lint` |
 | the macro view of the RAM wrappers matches the flop model on random traffic in both simulators | `make ram-views` |
-| CI: a clean-clone run of `.ci/run` on 8 cores, of this tree with joint_coherent_ci still in make test, took 34 minutes (2,065 s): lint, elaboration and the formal start-write proof (73 s) passed, the mutants 36 of 36, and make test failed only on joint_coherent_ci's 600 s time-out, which moved it to make test-long. The run was not repeated without it, so the time of this tree's CI is not measured; the last mutant row (M015 on psum_loss) ended the run. Its time on a 2-core machine was not measured | `.ci/run` |
+| CI: a clean-clone run of `.ci/run` on 8 cores, of this tree with joint_coherent_ci still in make test, took 34 minutes (2,065 s): lint, elaboration and the formal start-write proof (73 s) passed, the mutants 36 of 36, and make test failed only on joint_coherent_ci's 600 s time-out, which moved it to make test-long. The run was not repeated without it, so the time of this tree's CI is not measured; the last mutant row (M015 on psum_loss) started 18 minutes in and ended the run, and now starts first. Its time on a 2-core machine was not measured | `.ci/run` |
 
 ## Known issues
 
