@@ -16,7 +16,7 @@ then on every step of the record happens at a fixed offset, and the offsets of
 the CORDIC issues are all different modulo 16. Two records are always a whole
 number of periods apart, so they never ask for the CORDIC, the power unit or
 the smoothing chain in the same cycle, and we need no arbitration. A record's
-results collect in one of four slots and leave in the order the integrations
+results collect in one of eight slots and leave in the order the integrations
 came in.
 
 
@@ -85,48 +85,53 @@ Offsets count from the cycle after the start. The table lists the shared units.
      - Result
    * - 0
      - CORDIC: B1I prompt. Power: B1I prompt
-     - Four- and two-quadrant angle of P_I, at 25
+     - Four- and two-quadrant angle of P_I, at 45
    * - 1
      - CORDIC: early sum. Power: noise sum
-     - Magnitude of E, at 26
+     - Magnitude of E, at 46
    * - 2
      - CORDIC: late sum. Power: combined pilot prompt
-     - Magnitude of L, at 27
+     - Magnitude of L, at 47
    * - 0 to 2
      - Operands of E, L and P of the FLL code and of the previous sums
      - S of the one-epoch FLL, at 7
    * - 3
      - CORDIC: FLL cross and dot. Integration taken, previous sums written
-     - e_fll, at 28
+     - e_fll, at 48
    * - 4
      - CORDIC: combined pilot prompt
-     - Angle of P_C, e_pll and e_sc_noncoherent, at 29
+     - Angle of P_C, e_pll and e_sc_noncoherent, at 49
    * - 8
      - CORDIC: S
-     - e_fll_long, at 33
+     - e_fll_long, at 53
    * - 11
      - State RAM read
      - Smoothed sums of the channel, held from 13
-   * - 13 to 17
+   * - 13 to 16
      - Smoothing chain, one sum per cycle
-     - Updated sums at 18 to 22
+     - Updated sums at 18 to 21
+   * - 20
+     - Pbar - Nbar
+     - Excess at 22
    * - 19, 22
      - Level of Nbar, then of Pbar - Nbar
      - C/N0 at 32
    * - 22
      - CORDIC: Ibar / Pbar
-     - pll_metric, at 47
+     - pll_metric, at 67
    * - 23
-     - CORDIC: Jbar / Kbar. State RAM write
-     - sc_metric, at 48
-   * - 28
+     - CORDIC: Jbar / (Pbar - Nbar). State RAM write
+     - sc_metric, at 68
+   * - 53
      - CORDIC: (abs E - abs L) / (abs E + abs L)
-     - dll, at 53
+     - dll, at 98
 
-The CORDIC issues use the residues 0 to 4, 6 to 8 and 12 of the period. The package
-lnt_disc_pkg holds the issue offsets, and an elaboration check refuses a set
-of offsets that collide. The last result is written on offset 53, so the
-record is offered on offset 54, 55 cycles after the start.
+The CORDIC issues use the residues 0 to 8 of the period. The DLL operands are
+ready on offset 48, which falls on the residue of the B1I prompt, so they wait
+five cycles for residue 5. The package lnt_disc_pkg holds the issue offsets,
+and an elaboration check refuses a set of offsets that collide. The last
+result is written on offset 98, so the record is offered on offset 99, 100
+cycles after the start.
 
 One-epoch FLL
 -------------
@@ -177,8 +182,9 @@ slot at the take, and each result is written into the slot named by the tag
 that travels with it through the CORDIC. A flag per result marks the slot
 complete. The oldest slot is offered once it is complete, and a slot is freed
 when its record is taken. None of the pipelines ever stalls. When lnt_chan_seq
-holds ready low, the slots fill and new records simply do not start. Four slots
-cover the 55-cycle latency at one record per period.
+holds ready low, the slots fill and new records simply do not start. Eight
+slots cover the 100-cycle latency at one record per period, where seven would
+do. The slot number wraps as a power of two.
 
 
 CORDIC
@@ -201,12 +207,17 @@ Fold
    ratio is unchanged.
 
 Iterations
-   Twenty stages drive y to zero, with one add on each of x, y and z per
-   stage. The angle steps are atan(2^-i) in 2^-32 cycle, and the linear steps
-   are 2^(31-i) in ratio units. The direction of a stage (the sign of its y)
-   and the linear flag would each load about a hundred bits of the stage. We
-   register them in six copies, one for each half of x, y and z, and mark the
-   copies to be kept, so that the carry chains start without a wide fan-out.
+   Twenty iterations drive y to zero, with one add on each of x, y and z per
+   iteration. The angle steps are atan(2^-i) in 2^-32 cycle, and the linear
+   steps are 2^(31-i) in ratio units. Each iteration takes two stages. The
+   first adds the low 17 bits of each word and registers the carries, and the
+   second adds the high 17 bits. The direction of the next iteration is the
+   sign of y, so it waits for the whole carry, and one 34-bit carry chain with
+   the direction's fan-out in front of it did not fit in a 2.5 ns period. The
+   direction and the linear flag would each load about a hundred bits of an
+   iteration. We register them in six copies, one for each half of x, y and
+   z, and mark the copies to be kept, so that the carry chains start without
+   a wide fan-out. The CORDIC takes 45 cycles from issue to result.
 
 Format
    The output stage gives the four-quadrant angle, the two-quadrant angle, the
@@ -237,9 +248,9 @@ has seven stages and every stage holds at most one add of about 33 bits.
 The noise power against the pilot prompt is scaled as ``n + ((9 n) >> 6)``,
 which equals ``(73 n) >> 6`` exactly.
 
-The five smoothed sums of a channel (Nbar, Pbar, Kbar, Ibar, Jbar) are 66-bit
-values in one 330-bit word of a 24-word lnt_ram_1r1w. A record reads the word
-on offset 11, runs the five sums one per cycle through a chain of subtract,
+The four smoothed sums of a channel (Nbar, Pbar, Ibar, Jbar) are 66-bit
+values in one 264-bit word of a 24-word lnt_ram_1r1w. A record reads the word
+on offset 11, runs the four sums one per cycle through a chain of subtract,
 arithmetic shift by SH and add, and writes the word back on offset 23. A record
 with first = 1 feeds zero as the old sum and skips the shift, so the chain
 loads the new value. Records of one channel are at least an epoch apart, so a
@@ -259,8 +270,21 @@ bits f, as ``e x 10 log10(2) + T(f)``. T is a 32-segment table of
 1/256 dB and saturated. The record gets 0 when Pbar is not above Nbar, and
 0xFFFF when Nbar is 0 and Pbar is above it.
 
-The metrics are the ratios Ibar / Pbar and Jbar / Kbar from the CORDIC, rounded
-to the nearest 1/32768 and saturated at 32767.
+The metrics are the ratios Ibar / Pbar and Jbar / (Pbar - Nbar) from the
+CORDIC, rounded to the nearest 1/32768 and saturated to -32768 and 32767. The
+excess Pbar - Nbar is the one that C/N0 takes its level from, and it is cut to
+0 when it is negative, so the CORDIC gives a ratio of 0.
+
+We divide Jbar by the signal power of the PLL prompt rather than by the B1I
+power, because a ratio of two B1I terms hides a loss of B1I power. Take a
+35 dB drop at 60 dB-Hz and 1 ms, where the B1I prompt has about 1,000 times
+more signal than noise power. A ratio Jbar / Kbar of the smoothed B1I terms
+falls only as the noise fills Kbar, and with SH = 2 it stays above 0.6 until
+0.75^k is below about 0.0015, which is 23 integrations. It then tends to 0.24,
+the signal share of the B1I prompt at 25 dB-Hz. The pilot does not fade with
+B1I, so Jbar / (Pbar - Nbar) falls by a quarter per integration with SH = 2
+and is below 0.6 after 3. In mode 5 a locked channel reads about 1.17 when B1I
+is as strong as B1C, which the CORDIC saturates to 32767.
 
 
 Number formats
@@ -310,7 +334,7 @@ Registers
      - ``[3:0]`` SHIFT, 1 to 10. Other values are refused with SLVERR.
 
 Both values are taken at a record's start and used for that whole record, so a
-write never splits a record's five sums between two shifts.
+write never splits a record's four sums between two shifts.
 
 
 Throughput and accuracy
@@ -319,7 +343,7 @@ Throughput and accuracy
 A record starts every 16 cycles when records wait, well inside the budget of
 about 40 cycles per record. When all 24 channels close an integration together,
 the 24 records leave within about 440 cycles of the first being offered. An
-isolated record waits up to 15 cycles for phase 0 and is then offered 55
+isolated record waits up to 15 cycles for phase 0 and is then offered 100
 cycles after its start.
 
 Over 7,225 random records, including zero vectors, vectors on an axis, full

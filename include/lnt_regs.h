@@ -345,7 +345,8 @@
 #define LNT_STATE_FALLBACK      7u
 #define LNT_STATE_REACQ         8u
 
-/* Lock thresholds */
+/* Lock thresholds. SC_LOCK_THR is compared with Jbar / (Pbar - Nbar), the
+   in-phase B1I prompt power against the PLL prompt's signal power. */
 #define LNT_SEQ_PLL_LOCK_THR_MASK   0xFFFFu
 #define LNT_SEQ_CODE_LOCK_THR_MASK  0xFFFFu
 #define LNT_SEQ_SC_LOCK_THR_MASK    0xFFFFu

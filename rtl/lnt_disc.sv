@@ -3,7 +3,7 @@
 // starts only in phase 0 of a 16-cycle period and then uses the shared CORDIC,
 // the power unit and the smoothing chain at fixed offsets, so records one or
 // more periods apart never meet on a shared unit. Results collect in one of
-// four slots and leave in the order the integrations came in.
+// eight slots and leave in the order the integrations came in.
 module lnt_disc
   import lnt_pkg::*;
   import lnt_disc_pkg::*;
@@ -168,6 +168,7 @@ module lnt_disc
 
   // DLL ratio from the two magnitudes
   work_t early_magnitude_q;
+  logic [DLL_WAIT-1:0] dll_wait_q;
   logic dll_issue_q;
   logic [DISC_SLOT_W-1:0] dll_slot_q;
   logic signed [DLL_W-1:0] dll_num_q;
@@ -467,12 +468,15 @@ module lnt_disc
       .cn0             (cn0)
   );
 
-  // DLL operands once both magnitudes are out
+  // DLL operands once both magnitudes are out, issued DLL_WAIT cycles later.
+  // The operands hold until the next late magnitude, a period on.
   always_ff @(posedge clk_core) begin
     if (!rst_core_n) begin
+      dll_wait_q  <= '0;
       dll_issue_q <= 1'b0;
     end else begin
-      dll_issue_q <= result_valid && (result_id.op == OP_LATE);
+      dll_wait_q  <= {dll_wait_q[DLL_WAIT-2:0], result_valid && (result_id.op == OP_LATE)};
+      dll_issue_q <= dll_wait_q[DLL_WAIT-1];
     end
   end
 

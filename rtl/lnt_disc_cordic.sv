@@ -3,6 +3,9 @@
 // for a ratio y / x. Each vector is first scaled by a power of two so that its
 // larger component, or the hint if that is larger, has its leading one at
 // NORM_TOP, which keeps the angle error far below 2^-16 cycle for any input.
+// Every iteration takes two stages, the low halves of its three adds in the
+// first and the high halves with the carries in the second, so no stage holds
+// a carry chain longer than half a word.
 module lnt_disc_cordic
   import lnt_pkg::angle_t;
   import lnt_pkg::ratio_t;
@@ -32,9 +35,10 @@ module lnt_disc_cordic
   localparam int unsigned WINDOW_LSB = OPERAND_W - 2 - NORM_TOP;
   localparam int unsigned MAX_ITER = 24;
 
-  // Stage numbers: scale in three stages, fold, iterate, format
+  // Stage numbers: scale in three stages, fold, two stages per iteration, format
   localparam int unsigned FOLD_STAGE = 3;
-  localparam int unsigned LAST_STAGE = FOLD_STAGE + CORDIC_ITER + 1;
+  localparam int unsigned ITER_STAGES = 2;
+  localparam int unsigned LAST_STAGE = FOLD_STAGE + ITER_STAGES * CORDIC_ITER + 1;
 
   localparam logic [Z_W-1:0] HALF_CYCLE = Z_W'(1) << (ANGLE_W - 1);
   localparam angle_t QUARTER = angle_t'(1) <<< (ANGLE_W - 2);
@@ -54,12 +58,25 @@ module lnt_disc_cordic
   localparam int unsigned Z_HIGH = 5;
   localparam int unsigned COPIES = 6;
 
+  // Copies carried into the second stage of an iteration
+  localparam int unsigned HIGH_X = 0;
+  localparam int unsigned HIGH_Y = 1;
+  localparam int unsigned HIGH_Z = 2;
+  localparam int unsigned HIGH_COPIES = 3;
+  localparam int unsigned LINEAR_X = 0;
+  localparam int unsigned LINEAR_Z = 1;
+  localparam int unsigned LINEAR_COPIES = 2;
+
   if (CORDIC_ITER > MAX_ITER) begin : g_iter_check
     $error("lnt_disc_cordic has arctangent steps for at most 24 iterations");
   end
 
   if (Z_W != WORK_W) begin : g_width_check
     $error("lnt_disc_cordic needs angle and working words of one width");
+  end
+
+  if (CORDIC_LATENCY != LAST_STAGE + 1) begin : g_latency_check
+    $error("lnt_disc_cordic has a latency other than CORDIC_LATENCY");
   end
 
   typedef struct packed {
@@ -121,12 +138,16 @@ module lnt_disc_cordic
     return WORK_W'((value <<< shift) >>> WINDOW_LSB);
   endfunction
 
-  // a + b, or a - b where the two halves of subtract are set
-  function automatic logic [WORK_W-1:0] add_steered(logic [WORK_W-1:0] a, logic [WORK_W-1:0] b,
-                                                    logic subtract_low, logic subtract_high);
-    logic [WORK_W-1:0] operand;
-    operand = b ^ {{HIGH_W{subtract_high}}, {LOW_W{subtract_low}}};
-    return a + operand + WORK_W'(subtract_low);
+  // Low half of a + b or a - b, with its carry out on top
+  function automatic logic [LOW_W:0] add_low(logic [LOW_W-1:0] a, logic [LOW_W-1:0] b,
+                                             logic subtract);
+    return (LOW_W + 1)'(a) + (LOW_W + 1)'(b ^ {LOW_W{subtract}}) + (LOW_W + 1)'(subtract);
+  endfunction
+
+  // High half of a + b or a - b, given the carry of the low half
+  function automatic logic [HIGH_W-1:0] add_high(logic [HIGH_W-1:0] a, logic [HIGH_W-1:0] b,
+                                                 logic subtract, logic carry);
+    return a + (b ^ {HIGH_W{subtract}}) + HIGH_W'(carry);
   endfunction
 
   // Steering bits of the next iteration from the sign of its y
@@ -163,6 +184,18 @@ module lnt_disc_cordic
   (* keep *) logic [COPIES-1:0] subtract_q[CORDIC_ITER];
   (* keep *) logic [COPIES-1:0] linear_q[CORDIC_ITER];
   work_t fold_y;
+
+  // Between the two stages of an iteration: the low halves of the sums with
+  // their carries, the high halves of the operands, and the high copies
+  logic [LOW_W-1:0] x_low_q[CORDIC_ITER];
+  logic [LOW_W-1:0] y_low_q[CORDIC_ITER];
+  logic [LOW_W-1:0] z_low_q[CORDIC_ITER];
+  logic [HIGH_COPIES-1:0] carry_q[CORDIC_ITER];
+  logic [HIGH_W-1:0] x_high_q[CORDIC_ITER];
+  logic [HIGH_W-1:0] y_high_q[CORDIC_ITER];
+  logic [HIGH_W-1:0] z_high_q[CORDIC_ITER];
+  (* keep *) logic [HIGH_COPIES-1:0] high_subtract_q[CORDIC_ITER];
+  (* keep *) logic [LINEAR_COPIES-1:0] high_linear_q[CORDIC_ITER];
 
   flags_t last;
   angle_t angle;
@@ -236,43 +269,81 @@ module lnt_disc_cordic
 
     logic [COPIES-1:0] subtract;
     logic [COPIES-1:0] linear;
-    work_t x_step;
-    work_t y_step;
-    logic [Z_W-1:0] z_step;
-    logic [WORK_W-1:0] x_kept;
-    logic [WORK_W-1:0] x_sum;
-    logic [WORK_W-1:0] y_sum;
+    logic [WORK_W-1:0] x_word;
+    logic [WORK_W-1:0] y_word;
+    logic [LOW_W-1:0] x_step_low;
+    logic [LOW_W-1:0] y_step_low;
+    logic [LOW_W-1:0] z_step_low;
+    logic [LOW_W:0] x_sum_low;
+    logic [LOW_W:0] y_sum_low;
+    logic [LOW_W:0] z_sum_low;
 
+    logic [HIGH_COPIES-1:0] high_subtract;
+    logic [LINEAR_COPIES-1:0] high_linear;
+    logic [HIGH_W-1:0] x_step_high;
+    logic [HIGH_W-1:0] y_step_high;
+    logic [HIGH_W-1:0] z_step_high;
+    logic [HIGH_W-1:0] x_sum_high;
+    logic [HIGH_W-1:0] y_sum_high;
+    logic [HIGH_W-1:0] z_sum_high;
+
+    // First stage: low halves
     assign subtract = subtract_q[k];
     assign linear = linear_q[k];
-    assign x_step = x_q[k] >>> k;
-    assign y_step = y_q[k] >>> k;
-    assign z_step = {
-      linear[Z_HIGH] ? LINEAR_STEP[Z_W-1:LOW_W] : CIRCULAR_STEP[Z_W-1:LOW_W],
-      linear[Z_LOW] ? LINEAR_STEP[LOW_W-1:0] : CIRCULAR_STEP[LOW_W-1:0]
-    };
+    assign x_word = unsigned'(x_q[k]);
+    assign y_word = unsigned'(y_q[k]);
+    assign x_step_low = LOW_W'(unsigned'(x_q[k] >>> k));
+    assign y_step_low = LOW_W'(unsigned'(y_q[k] >>> k));
+    assign z_step_low = linear[Z_LOW] ? LINEAR_STEP[LOW_W-1:0] : CIRCULAR_STEP[LOW_W-1:0];
 
-    assign x_sum = add_steered(unsigned'(x_q[k]), unsigned'(y_step), subtract[X_LOW],
-                               subtract[X_HIGH]);
-    assign y_sum = add_steered(unsigned'(y_q[k]), unsigned'(x_step), subtract[Y_LOW],
-                               subtract[Y_HIGH]);
+    assign x_sum_low = add_low(x_word[LOW_W-1:0], y_step_low, subtract[X_LOW]);
+    assign y_sum_low = add_low(y_word[LOW_W-1:0], x_step_low, subtract[Y_LOW]);
+    assign z_sum_low = add_low(z_q[k][LOW_W-1:0], z_step_low, subtract[Z_LOW]);
 
     // A ratio keeps x
-    assign x_kept = unsigned'(x_q[k]);
+    always_ff @(posedge clk) begin
+      x_low_q[k] <= linear[X_LOW] ? x_word[LOW_W-1:0] : x_sum_low[LOW_W-1:0];
+      y_low_q[k] <= y_sum_low[LOW_W-1:0];
+      z_low_q[k] <= z_sum_low[LOW_W-1:0];
+      carry_q[k][HIGH_X] <= x_sum_low[LOW_W];
+      carry_q[k][HIGH_Y] <= y_sum_low[LOW_W];
+      carry_q[k][HIGH_Z] <= z_sum_low[LOW_W];
+      x_high_q[k] <= x_word[WORK_W-1:LOW_W];
+      y_high_q[k] <= y_word[WORK_W-1:LOW_W];
+      z_high_q[k] <= z_q[k][Z_W-1:LOW_W];
+      high_subtract_q[k][HIGH_X] <= subtract[X_HIGH];
+      high_subtract_q[k][HIGH_Y] <= subtract[Y_HIGH];
+      high_subtract_q[k][HIGH_Z] <= subtract[Z_HIGH];
+      high_linear_q[k][LINEAR_X] <= linear[X_HIGH];
+      high_linear_q[k][LINEAR_Z] <= linear[Z_HIGH];
+    end
+
+    // Second stage: high halves. The high half of a shifted word is the
+    // shifted high half, since the bits above it are all sign.
+    assign high_subtract = high_subtract_q[k];
+    assign high_linear = high_linear_q[k];
+    assign x_step_high = HIGH_W'(unsigned'(work_t'(signed'(x_high_q[k])) >>> k));
+    assign y_step_high = HIGH_W'(unsigned'(work_t'(signed'(y_high_q[k])) >>> k));
+    assign z_step_high = high_linear[LINEAR_Z] ? LINEAR_STEP[Z_W-1:LOW_W] :
+        CIRCULAR_STEP[Z_W-1:LOW_W];
+
+    assign x_sum_high = add_high(x_high_q[k], y_step_high, high_subtract[HIGH_X],
+                                 carry_q[k][HIGH_X]);
+    assign y_sum_high = add_high(y_high_q[k], x_step_high, high_subtract[HIGH_Y],
+                                 carry_q[k][HIGH_Y]);
+    assign z_sum_high = add_high(z_high_q[k], z_step_high, high_subtract[HIGH_Z],
+                                 carry_q[k][HIGH_Z]);
 
     always_ff @(posedge clk) begin
-      x_q[k+1] <= signed'({
-        linear[X_HIGH] ? x_kept[WORK_W-1:LOW_W] : x_sum[WORK_W-1:LOW_W],
-        linear[X_LOW] ? x_kept[LOW_W-1:0] : x_sum[LOW_W-1:0]
-      });
-      y_q[k+1] <= signed'(y_sum);
-      z_q[k+1] <= add_steered(z_q[k], z_step, subtract[Z_LOW], subtract[Z_HIGH]);
+      x_q[k+1] <= signed'({high_linear[LINEAR_X] ? x_high_q[k] : x_sum_high, x_low_q[k]});
+      y_q[k+1] <= signed'({y_sum_high, y_low_q[k]});
+      z_q[k+1] <= {z_sum_high, z_low_q[k]};
     end
 
     if (k < CORDIC_ITER - 1) begin : g_steer
       always_ff @(posedge clk) begin
-        subtract_q[k+1] <= subtract_copies(y_sum[WORK_W-1]);
-        linear_q[k+1] <= {COPIES{flags_q[FOLD_STAGE+k].linear}};
+        subtract_q[k+1] <= subtract_copies(y_sum_high[HIGH_W-1]);
+        linear_q[k+1] <= {COPIES{flags_q[FOLD_STAGE+ITER_STAGES*k+1].linear}};
       end
     end
   end

@@ -1,8 +1,9 @@
-// Lock-metric smoothing and C/N0 of each record. The five smoothed sums of a
+// Lock-metric smoothing and C/N0 of each record. The four smoothed sums of a
 // channel live in a RAM and are updated in exact integer arithmetic by one
-// subtract-shift-add chain, one sum per cycle. The updated sums leave as the
-// operands of the two metric ratios, and their excess and noise levels give
-// C/N0. Every step runs at a fixed offset from the record's start.
+// subtract-shift-add chain, one sum per cycle. The excess of the prompt power
+// over the noise gives C/N0 and is the denominator of the subcarrier metric,
+// so that a loss of B1I power shows against the pilot. Every step runs at a
+// fixed offset from the record's start.
 module lnt_disc_lock
   import lnt_pkg::*;
   import lnt_disc_pkg::*;
@@ -61,7 +62,7 @@ module lnt_disc_lock
   localparam int unsigned AT_CN0 = AT_SIGNAL_LEVEL + 3;
   localparam int unsigned LAST = AT_CN0;
 
-  localparam int unsigned NUM_STEPS = 5;
+  localparam int unsigned NUM_STEPS = 4;
   localparam int unsigned CHAIN_STAGES = 5;
   localparam int unsigned NINE_W = OPERAND_W + 4;
   localparam int unsigned FINE_W = 28;
@@ -82,19 +83,21 @@ module lnt_disc_lock
     $error("lnt_disc_lock: metric operands are asked for outside their window");
   end
 
-  typedef enum logic [2:0] {
-    STEP_NOISE = 3'd0,
-    STEP_POWER = 3'd1,
-    STEP_B1I_POWER = 3'd2,
-    STEP_REAL = 3'd3,
-    STEP_B1I_REAL = 3'd4
+  if (AT_SC_METRIC <= AT_EXCESS_LOG) begin : g_excess_check
+    $error("lnt_disc_lock: the subcarrier metric is asked for before its denominator");
+  end
+
+  typedef enum logic [1:0] {
+    STEP_NOISE = 2'd0,
+    STEP_POWER = 2'd1,
+    STEP_REAL = 2'd2,
+    STEP_B1I_REAL = 2'd3
   } step_e;
 
-  // Smoothed sums of one channel: Nbar, Pbar, Kbar, Ibar and Jbar
+  // Smoothed sums of one channel: Nbar, Pbar, Ibar and Jbar
   typedef struct packed {
     operand_t b1i_real;
     operand_t real_square;
-    operand_t b1i_power;
     operand_t power;
     operand_t noise;
   } state_t;
@@ -329,8 +332,7 @@ module lnt_disc_lock
     case (issue.step)
       STEP_NOISE: issue_sample = noise_q;
       STEP_POWER: issue_sample = info_q[at_slot[AT_CHAIN+1]].pilot ? pilot_sum_q : b1i_sum_q;
-      STEP_B1I_POWER: issue_sample = b1i_sum_q;
-      STEP_REAL: issue_sample = info_q[at_slot[AT_CHAIN+3]].pilot ? pilot_diff_q : b1i_diff_q;
+      STEP_REAL: issue_sample = info_q[at_slot[AT_CHAIN+2]].pilot ? pilot_diff_q : b1i_diff_q;
       default: issue_sample = b1i_diff_q;
     endcase
   end
@@ -339,7 +341,6 @@ module lnt_disc_lock
     case (step)
       STEP_NOISE: return state.noise;
       STEP_POWER: return state.power;
-      STEP_B1I_POWER: return state.b1i_power;
       STEP_REAL: return state.real_square;
       default: return state.b1i_real;
     endcase
@@ -401,7 +402,6 @@ module lnt_disc_lock
       case (chain_q[CHAIN_STAGES-1].step)
         STEP_NOISE: updated_q.noise <= smoothed;
         STEP_POWER: updated_q.power <= smoothed;
-        STEP_B1I_POWER: updated_q.b1i_power <= smoothed;
         STEP_REAL: updated_q.real_square <= smoothed;
         default: updated_q.b1i_real <= smoothed;
       endcase
@@ -416,7 +416,10 @@ module lnt_disc_lock
   assign sc_metric_valid = at_valid[AT_SC_METRIC];
   assign sc_metric_slot = at_slot[AT_SC_METRIC];
   assign sc_metric_num = updated_q.b1i_real;
-  assign sc_metric_den = updated_q.b1i_power;
+
+  // The subcarrier metric divides by the excess, which is the prompt's signal
+  // power. It is cut to zero when Pbar is not above Nbar, so the ratio reads 0.
+  assign sc_metric_den = excess_negative_q ? operand_t'(0) : excess;
 
   // Excess of signal over noise, and the two levels
   lnt_disc_add #(

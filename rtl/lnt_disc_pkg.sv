@@ -2,7 +2,7 @@
 package lnt_disc_pkg;
 
   // Records in flight, each with its own slot
-  localparam int unsigned NUM_DISC_SLOTS = 4;
+  localparam int unsigned NUM_DISC_SLOTS = 8;
   localparam int unsigned DISC_SLOT_W = $clog2(NUM_DISC_SLOTS);
 
   // A record may start only once every PERIOD cycles, in phase 0
@@ -30,7 +30,7 @@ package lnt_disc_pkg;
   localparam int unsigned NORM_TOP = 29;
   localparam int unsigned WORK_W = 34;
   localparam int unsigned Z_W = 34;
-  localparam int unsigned CORDIC_LATENCY = CORDIC_ITER + 5;
+  localparam int unsigned CORDIC_LATENCY = 2 * CORDIC_ITER + 5;
 
   // Pipeline depths of lnt_disc_power and lnt_disc_log. They are fixed by
   // the stages written there, and the schedule below relies on them.
@@ -84,7 +84,9 @@ package lnt_disc_pkg;
   localparam int unsigned AT_FLL_LATE = 1;
   localparam int unsigned AT_FLL_PROMPT = 2;
   localparam int unsigned AT_FLL_LONG = 8;
-  localparam int unsigned AT_DLL = AT_LATE + CORDIC_LATENCY + 1;
+  // The DLL ratio waits for a free residue once both magnitudes are out
+  localparam int unsigned DLL_WAIT = 5;
+  localparam int unsigned AT_DLL = AT_LATE + CORDIC_LATENCY + 1 + DLL_WAIT;
 
   localparam int unsigned AT_POWER_B1I = 0;
   localparam int unsigned AT_POWER_NOISE = 1;
