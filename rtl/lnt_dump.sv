@@ -30,8 +30,9 @@ module lnt_dump
   localparam int unsigned LEVEL_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned SYM_LEVEL_W = $clog2(SYM_DEPTH + 1);
 
-  // Symbols that can still appear from partial sums already in the pipeline
-  localparam int unsigned SYM_RESERVE = 8;
+  // Symbols that can still appear from partial sums already in the pipeline,
+  // one for each of its ten stages
+  localparam int unsigned SYM_RESERVE = 10;
 
   // Both record types begin with these fields
   typedef struct packed {

@@ -1,7 +1,7 @@
 // Integration pipeline of lnt_dump. Partial sums from the three engines enter
-// one per cycle, round robin, and pass eight stages: generation check (A),
+// one per cycle, round robin, and pass ten stages: generation check (A),
 // epoch arithmetic (B, C), secondary-chip lookup and control update (D), then
-// the back end in lnt_dump_sum (X, E, F, W). The sums live in a 1R1W RAM read in E
+// the back end in lnt_dump_sum (X, Y, Z, E, F, W). The sums live in a 1R1W RAM read in E
 // and written in W, so a channel enters only when none of its partial sums is
 // in flight. The lookup stage is the only one that stalls, on a
 // secondary-chip miss.
@@ -145,6 +145,9 @@ module lnt_dump_accum
   logic d_choice;
   fll_terms_t d_h1_re;
   fll_terms_t d_h1_im;
+  // Kept copies of h1 for the dot products, so each bit drives half the multipliers
+  (* keep *) fll_terms_t d_h1_re_dot;
+  (* keep *) fll_terms_t d_h1_im_dot;
   fll_terms_t d_h2_re;
   fll_terms_t d_h2_im;
 
@@ -453,6 +456,8 @@ module lnt_dump_accum
       for (int unsigned t = 0; t < FLL_TERMS; t++) begin
         d_h1_re[t] <= c_use_h1 ? c_h1_re[t] : PROMPT_ZERO;
         d_h1_im[t] <= c_use_h1 ? c_h1_im[t] : PROMPT_ZERO;
+        d_h1_re_dot[t] <= c_use_h1 ? c_h1_re[t] : PROMPT_ZERO;
+        d_h1_im_dot[t] <= c_use_h1 ? c_h1_im[t] : PROMPT_ZERO;
       end
       d_h2_re[FLL_EARLY] <= c_choice ? prompt_t'(c_sum_i[CORR_PILOT_E]) : prompt_t'(c_sum_i[CORR_B1I_E]);
       d_h2_im[FLL_EARLY] <= c_choice ? prompt_t'(c_sum_q[CORR_PILOT_E]) : prompt_t'(c_sum_q[CORR_B1I_E]);
@@ -623,6 +628,8 @@ module lnt_dump_accum
       .op_sec_negate (d_sec_negate),
       .op_h1_re      (d_h1_re),
       .op_h1_im      (d_h1_im),
+      .op_h1_re_dot  (d_h1_re_dot),
+      .op_h1_im_dot  (d_h1_im_dot),
       .op_h2_re      (d_h2_re),
       .op_h2_im      (d_h2_im),
       .busy          (back_busy),

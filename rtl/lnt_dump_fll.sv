@@ -1,9 +1,10 @@
 // FLL products of one epoch, cross = Im(h2) Re(h1) - Re(h2) Im(h1) and
-// dot = Re(h2) Re(h1) + Im(h2) Im(h1), in three stages. The 27-bit operands are
+// dot = Re(h2) Re(h1) + Im(h2) Im(h1), in four stages. The 27-bit operands are
 // split into a signed high part and an unsigned 13-bit low part, and the parts
 // of h1 once more into pieces of at most 7 bits. The first stage holds 32
-// products of at most 14 x 8 bits, the second joins them into the sixteen
-// products of the parts and the third adds those.
+// products of at most 14 x 8 bits, the second joins them into the products of
+// the parts by weight, the third assembles the four full products and the
+// fourth adds those in pairs.
 module lnt_dump_fll
   import lnt_pkg::*;
 #(
@@ -15,10 +16,12 @@ module lnt_dump_fll
     input logic                       start,
     input logic signed [PROMPT_W-1:0] h1_re,
     input logic signed [PROMPT_W-1:0] h1_im,
+    input logic signed [PROMPT_W-1:0] h1_re_dot,
+    input logic signed [PROMPT_W-1:0] h1_im_dot,
     input logic signed [PROMPT_W-1:0] h2_re,
     input logic signed [PROMPT_W-1:0] h2_im,
 
-    // Three cycles after start
+    // Four cycles after start
     output logic signed [FLL_W-1:0] cross_sum,
     output logic signed [FLL_W-1:0] dot_sum
 );
@@ -27,7 +30,8 @@ module lnt_dump_fll
   localparam int unsigned HIGH_W = PROMPT_W - LOW_W;
   localparam int unsigned PART_OP_W = HIGH_W;
   localparam int unsigned PART_W = 2 * PART_OP_W;
-  localparam int unsigned SUM_W = 2 * PROMPT_W + 2;
+  localparam int unsigned MIDDLE_W = PART_W + 1;
+  localparam int unsigned PRODUCT_W = 2 * PROMPT_W;
   localparam int unsigned PIECE_SHIFT = 7;
   localparam int unsigned PIECE_W = PIECE_SHIFT + 1;
   localparam int unsigned SUB_W = PART_OP_W + PIECE_W;
@@ -50,12 +54,14 @@ module lnt_dump_fll
     sub_t low_low_lower;
   } pieces_t;
 
+  // Products of the parts by weight: 2^(2 LOW_W), 2^LOW_W and 1
   typedef struct packed {
     logic signed [PART_W-1:0] high_high;
-    logic signed [PART_W-1:0] high_low;
-    logic signed [PART_W-1:0] low_high;
+    logic signed [MIDDLE_W-1:0] middle;
     logic signed [PART_W-1:0] low_low;
   } parts_t;
+
+  typedef logic signed [PRODUCT_W-1:0] product_t;
 
   function automatic pieces_t piece_products(logic signed [PROMPT_W-1:0] a,
                                              logic signed [PROMPT_W-1:0] b);
@@ -87,23 +93,20 @@ module lnt_dump_fll
     return (PART_W'(upper) <<< PIECE_SHIFT) + PART_W'(lower);
   endfunction
 
+  // The two middle products add as four pieces in one carry-save sum
   function automatic parts_t join_pieces(pieces_t pieces);
     parts_t parts;
     parts.high_high = join_piece(pieces.high_high_upper, pieces.high_high_lower);
-    parts.high_low = join_piece(pieces.high_low_upper, pieces.high_low_lower);
-    parts.low_high = join_piece(pieces.low_high_upper, pieces.low_high_lower);
+    parts.middle = (MIDDLE_W'(pieces.high_low_upper) <<< PIECE_SHIFT) +
+        MIDDLE_W'(pieces.high_low_lower) + (MIDDLE_W'(pieces.low_high_upper) <<< PIECE_SHIFT) +
+        MIDDLE_W'(pieces.low_high_lower);
     parts.low_low = join_piece(pieces.low_low_upper, pieces.low_low_lower);
     return parts;
   endfunction
 
-  function automatic logic signed [SUM_W-1:0] join_product(parts_t parts);
-    logic signed [SUM_W-1:0] high;
-    logic signed [SUM_W-1:0] middle;
-    logic signed [SUM_W-1:0] low;
-    high = SUM_W'(parts.high_high) <<< (2 * LOW_W);
-    middle = (SUM_W'(parts.high_low) + SUM_W'(parts.low_high)) <<< LOW_W;
-    low = SUM_W'(parts.low_low);
-    return high + middle + low;
+  function automatic product_t join_product(parts_t parts);
+    return (PRODUCT_W'(parts.high_high) <<< (2 * LOW_W)) +
+        (PRODUCT_W'(parts.middle) <<< LOW_W) + PRODUCT_W'(parts.low_low);
   endfunction
 
   logic    pieces_valid_q;
@@ -118,23 +121,32 @@ module lnt_dump_fll
   parts_t re2_re1_q;
   parts_t im2_im1_q;
 
+  logic     products_valid_q;
+  product_t im2_re1_product_q;
+  product_t re2_im1_product_q;
+  product_t re2_re1_product_q;
+  product_t im2_im1_product_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pieces_valid_q <= 1'b0;
-      parts_valid_q  <= 1'b0;
+      pieces_valid_q   <= 1'b0;
+      parts_valid_q    <= 1'b0;
+      products_valid_q <= 1'b0;
     end else begin
-      pieces_valid_q <= start;
-      parts_valid_q  <= pieces_valid_q;
+      pieces_valid_q   <= start;
+      parts_valid_q    <= pieces_valid_q;
+      products_valid_q <= parts_valid_q;
     end
   end
 
-  // Piece products
+  // Piece products. The dot products take h1 from their own copy of its
+  // register, which halves the load on each h1 bit.
   always_ff @(posedge clk) begin
     if (start) begin
       im2_re1_pieces_q <= piece_products(h2_im, h1_re);
       re2_im1_pieces_q <= piece_products(h2_re, h1_im);
-      re2_re1_pieces_q <= piece_products(h2_re, h1_re);
-      im2_im1_pieces_q <= piece_products(h2_im, h1_im);
+      re2_re1_pieces_q <= piece_products(h2_re, h1_re_dot);
+      im2_im1_pieces_q <= piece_products(h2_im, h1_im_dot);
     end
   end
 
@@ -148,11 +160,21 @@ module lnt_dump_fll
     end
   end
 
-  // Sums
+  // Full products
   always_ff @(posedge clk) begin
     if (parts_valid_q) begin
-      cross_sum <= FLL_W'(join_product(im2_re1_q) - join_product(re2_im1_q));
-      dot_sum   <= FLL_W'(join_product(re2_re1_q) + join_product(im2_im1_q));
+      im2_re1_product_q <= join_product(im2_re1_q);
+      re2_im1_product_q <= join_product(re2_im1_q);
+      re2_re1_product_q <= join_product(re2_re1_q);
+      im2_im1_product_q <= join_product(im2_im1_q);
+    end
+  end
+
+  // Sums
+  always_ff @(posedge clk) begin
+    if (products_valid_q) begin
+      cross_sum <= FLL_W'(im2_re1_product_q) - FLL_W'(re2_im1_product_q);
+      dot_sum   <= FLL_W'(re2_re1_product_q) + FLL_W'(im2_im1_product_q);
     end
   end
 

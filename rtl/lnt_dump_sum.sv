@@ -1,8 +1,8 @@
-// Back end of the integration pipeline: FLL piece products (X), FLL partial
-// products and state read (E), accumulation into the channel's sums (F), and
-// write-back with the record pushes (W). These stages never stall, so an
-// operation handed over by the lookup stage writes back exactly four cycles
-// later.
+// Back end of the integration pipeline: FLL piece products (X), partial
+// products (Y), full products (Z), the sum of the three FLL terms and the state
+// read (E), accumulation into the channel's sums (F), and write-back with the
+// record pushes (W). These stages never stall, so an operation handed over by
+// the lookup stage writes back exactly six cycles later.
 module lnt_dump_sum
   import lnt_pkg::*;
 #(
@@ -36,6 +36,8 @@ module lnt_dump_sum
     input logic                              op_sec_negate,
     input logic signed [FLL_TERMS-1:0][PROMPT_W-1:0] op_h1_re,
     input logic signed [FLL_TERMS-1:0][PROMPT_W-1:0] op_h1_im,
+    input logic signed [FLL_TERMS-1:0][PROMPT_W-1:0] op_h1_re_dot,
+    input logic signed [FLL_TERMS-1:0][PROMPT_W-1:0] op_h1_im_dot,
     input logic signed [FLL_TERMS-1:0][PROMPT_W-1:0] op_h2_re,
     input logic signed [FLL_TERMS-1:0][PROMPT_W-1:0] op_h2_im,
 
@@ -107,6 +109,22 @@ module lnt_dump_sum
   logic x_nh_negate;
   logic x_sec_negate;
 
+  logic y_valid;
+  tag_t y_tag;
+  flags_t y_flags;
+  acc_array_t y_sum_i;
+  acc_array_t y_sum_q;
+  logic y_nh_negate;
+  logic y_sec_negate;
+
+  logic z_valid;
+  tag_t z_tag;
+  flags_t z_flags;
+  acc_array_t z_sum_i;
+  acc_array_t z_sum_q;
+  logic z_nh_negate;
+  logic z_sec_negate;
+
   logic e_valid;
   tag_t e_tag;
   flags_t e_flags;
@@ -123,6 +141,7 @@ module lnt_dump_sum
   logic [NUM_CORRELATORS-1:0] f_negate;
 
   logic w_valid;
+  (* keep *) logic w_write;
   logic w_init;
   logic [CHAN_W-1:0] w_channel;
   logic [GEN_W-1:0] w_gen;
@@ -148,6 +167,8 @@ module lnt_dump_sum
       for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
         busy_q[c] <= (op_valid && (op_channel == CHAN_W'(c))) ||
             (x_valid && (x_tag.channel == CHAN_W'(c))) ||
+            (y_valid && (y_tag.channel == CHAN_W'(c))) ||
+            (z_valid && (z_tag.channel == CHAN_W'(c))) ||
             (e_valid && (e_tag.channel == CHAN_W'(c))) ||
             (f_valid && (f_tag.channel == CHAN_W'(c)));
       end
@@ -197,14 +218,60 @@ module lnt_dump_sum
   end
 
   //--------------------------------------------------------------------------
-  // Stage E: FLL partial products, wipe signs, state read
+  // Stage Y: the operation waits for the FLL partial products
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      y_valid <= 1'b0;
+    end else begin
+      y_valid <= x_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (x_valid) begin
+      y_tag <= x_tag;
+      y_flags <= x_flags;
+      y_sum_i <= x_sum_i;
+      y_sum_q <= x_sum_q;
+      y_nh_negate <= x_nh_negate;
+      y_sec_negate <= x_sec_negate;
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Stage Z: the operation waits for the FLL full products
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      z_valid <= 1'b0;
+    end else begin
+      z_valid <= y_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (y_valid) begin
+      z_tag <= y_tag;
+      z_flags <= y_flags;
+      z_sum_i <= y_sum_i;
+      z_sum_q <= y_sum_q;
+      z_nh_negate <= y_nh_negate;
+      z_sec_negate <= y_sec_negate;
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Stage E: sum of the FLL terms, wipe signs, state read
 
   typedef logic signed [FLL_W-1:0] fll_sum_t;
 
-  fll_sum_t [FLL_TERMS-1:0] f_cross;
-  fll_sum_t [FLL_TERMS-1:0] f_dot;
-  logic signed [FLL_W-1:0] f_cross_sum;
-  logic signed [FLL_W-1:0] f_dot_sum;
+  fll_sum_t [FLL_TERMS-1:0] e_cross;
+  fll_sum_t [FLL_TERMS-1:0] e_dot;
+  fll_sum_t e_cross_sum;
+  fll_sum_t e_dot_sum;
+  fll_sum_t f_cross_sum;
+  fll_sum_t f_dot_sum;
   state_t state_read;
   logic [NUM_CORRELATORS-1:0] e_negate;
 
@@ -212,25 +279,26 @@ module lnt_dump_sum
     lnt_dump_fll #(
         .PROMPT_W(PROMPT_W)
     ) u_fll (
-        .clk(clk),
-        .rst_n(rst_n),
-        .start(op_valid && op_fll_product && !op_init),
-        .h1_re(signed'(op_h1_re[t])),
-        .h1_im(signed'(op_h1_im[t])),
-        .h2_re(signed'(op_h2_re[t])),
-        .h2_im(signed'(op_h2_im[t])),
-        .cross_sum(f_cross[t]),
-        .dot_sum(f_dot[t])
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .start    (op_valid && op_fll_product && !op_init),
+        .h1_re    (signed'(op_h1_re[t])),
+        .h1_im    (signed'(op_h1_im[t])),
+        .h1_re_dot(signed'(op_h1_re_dot[t])),
+        .h1_im_dot(signed'(op_h1_im_dot[t])),
+        .h2_re    (signed'(op_h2_re[t])),
+        .h2_im    (signed'(op_h2_im[t])),
+        .cross_sum(e_cross[t]),
+        .dot_sum  (e_dot[t])
     );
   end
 
-  // The three products and the state add in one carry-save tree
   always_comb begin
-    f_cross_sum = FLL_ZERO;
-    f_dot_sum = FLL_ZERO;
+    e_cross_sum = FLL_ZERO;
+    e_dot_sum = FLL_ZERO;
     for (int unsigned t = 0; t < FLL_TERMS; t++) begin
-      f_cross_sum = f_cross_sum + f_cross[t];
-      f_dot_sum = f_dot_sum + f_dot[t];
+      e_cross_sum = e_cross_sum + e_cross[t];
+      e_dot_sum = e_dot_sum + e_dot[t];
     end
   end
 
@@ -238,18 +306,18 @@ module lnt_dump_sum
     if (!rst_n) begin
       e_valid <= 1'b0;
     end else begin
-      e_valid <= x_valid;
+      e_valid <= z_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (x_valid) begin
-      e_tag <= x_tag;
-      e_flags <= x_flags;
-      e_sum_i <= x_sum_i;
-      e_sum_q <= x_sum_q;
-      e_nh_negate <= x_nh_negate;
-      e_sec_negate <= x_sec_negate;
+    if (z_valid) begin
+      e_tag <= z_tag;
+      e_flags <= z_flags;
+      e_sum_i <= z_sum_i;
+      e_sum_q <= z_sum_q;
+      e_nh_negate <= z_nh_negate;
+      e_sec_negate <= z_sec_negate;
     end
   end
 
@@ -269,7 +337,7 @@ module lnt_dump_sum
       .WIDTH($bits(state_t))
   ) u_state (
       .wr_clk   (clk),
-      .wr_enable(w_valid),
+      .wr_enable(w_write),
       .wr_addr  (w_channel),
       .wr_data  (w_state),
       .rd_clk   (clk),
@@ -291,6 +359,8 @@ module lnt_dump_sum
     if (e_valid) begin
       f_tag <= e_tag;
       f_flags <= e_flags;
+      f_cross_sum <= e_cross_sum;
+      f_dot_sum <= e_dot_sum;
       f_negate <= e_negate;
       for (int unsigned k = 0; k < NUM_CORRELATORS; k++) begin
         f_add_i[k] <= unsigned'(intg_sum_t'(e_sum_i[k])) ^ {INTG_W{e_negate[k]}};
@@ -349,11 +419,15 @@ module lnt_dump_sum
   assign f_span = {1'b0, f_tag.epoch} - {1'b0, f_next.start_epoch};
   assign f_span_wrapped = f_span[EPOCH_W] ? f_span + (EPOCH_W + 1)'(EPOCHS_PER_FRAME) : f_span;
 
+  // The state write takes its own kept copy of the valid, so the record
+  // pushes and the queue count do not wait on the write enable of every row
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       w_valid <= 1'b0;
+      w_write <= 1'b0;
     end else begin
       w_valid <= f_valid;
+      w_write <= f_valid;
     end
   end
 
