@@ -553,8 +553,10 @@ Global registers
      - Counter n, 0 to 15 (below).
 
 ``CTRL.TRACK_EN`` enables the channels. While it is 0, a start (``NCO_START``
-GO) is refused and a handoff waits, and clearing it stops all running and
-starting channels as a STOP would. ``CTRL.ACQ_EN`` enables the acquisition
+GO) is refused and a handoff waits. Clearing it acts as a STOP on every
+channel: running and starting channels stop, and every channel's acquisition
+request (pending, queued or running) and waiting handoff is withdrawn, so the
+sequencer returns to IDLE also for channels that were already stopped. ``CTRL.ACQ_EN`` enables the acquisition
 engine. While it is 0, no new search begins, a running search finishes and
 queued requests wait. ``CTRL.DMA_EN`` enables record output. While it is 0,
 records are discarded before the record FIFO without being counted, and words
@@ -596,7 +598,8 @@ reads 0 and does not set its status bit.
    * - 6
      - STALE_DROP
      - Partial sums, integrations, loop requests, shadow writes and commits
-       dropped for a generation mismatch (sum of all sources).
+       dropped for a generation mismatch (sum of all sources). A loss of
+       lock counts nothing (`Channel sequencer`_).
    * - 7
      - MEAS_OVERRUN
      - Measurement epochs ignored because the previous one was still being
@@ -1028,8 +1031,9 @@ Channel c has a block at 0x07100 + 0x10 c.
      - SEQ_SC_LOCK_THR
      - RW
      - 0x00004CCD
-     - ``[15:0]`` signed threshold of the subcarrier lock metric, 1/32768
-       units.
+     - ``[15:0]`` signed threshold of the subcarrier lock metric
+       ``Jbar / (Pbar - Nbar)``, 1/32768 units (0.6 at reset, for B1I as
+       strong as B1C, see `C/N0 and lock metrics`_).
    * - 0x0700C
      - SEQ_DWELL_PULLIN
      - RW
@@ -2083,8 +2087,8 @@ stops the slot at once. If the channel was starting or running, the generation
 increments and pending shadows are cleared. In any state it withdraws the
 channel's acquisition request, pending, queued or running, and returns the
 sequencer to IDLE. A STOP during a start abandons it. A STOP on a stopped
-channel with nothing pending has no effect. Clearing ``CTRL.TRACK_EN`` stops
-all channels.
+channel with nothing pending has no effect. Clearing ``CTRL.TRACK_EN`` acts
+as a STOP on every channel.
 
 NCO updates
 ===========
@@ -2363,7 +2367,6 @@ BOC(6,1) noise. The channel smooths, with SH = ``DISC_LOCK_FILTER.SHIFT``,
    Nbar = Nbar + ((n - Nbar) >>> SH)
    Ibar = Ibar + ((Re(P_ref)^2 - Im(P_ref)^2 - Ibar) >>> SH)
    Jbar = Jbar + ((Re(P_I)^2 - Im(P_I)^2 - Jbar) >>> SH)
-   Kbar = Kbar + ((Re(P_I)^2 + Im(P_I)^2 - Kbar) >>> SH)
 
 in exact integer arithmetic, as wide as it needs, and the first integration
 after a start loads them directly. Then
@@ -2375,11 +2378,35 @@ after a start loads them directly. Then
 reported in unsigned 1/256 dB-Hz, 0 when Pbar is not above Nbar and saturated
 at 0xFFFF (as when Nbar is 0 and Pbar is above it). The reported value may
 differ from the formula by at most 0.05 dB. The PLL lock metric is
-``Ibar / Pbar`` and the subcarrier lock metric ``Jbar / Kbar``, both in signed
-1/32768 units, rounded to the nearest unit (ties up), saturated at 32767, and 0
-when the denominator is 0.
+``Ibar / Pbar`` and the subcarrier lock metric ``Jbar / (Pbar - Nbar)``, both
+in signed 1/32768 units, rounded to the nearest unit (ties up) and saturated to
+-32768 and 32767. The PLL metric is 0 when Pbar is 0, and the subcarrier
+metric is 0 when Pbar is not above Nbar.
 PLL_LOCKED, SC_LOCKED and CODE_LOCKED compare the two metrics and C/N0 with
 their thresholds (at or above is locked).
+
+The subcarrier metric is the in-phase B1I prompt power as a fraction of the
+signal power of the PLL prompt, which is P_C in mode 5 from PLL_LOCK on. Its
+denominator does not follow the B1I power, so a loss of B1I power alone drives
+the metric towards 0. A ratio of two B1I terms would keep its value until the
+noise filled its denominator. A channel in subcarrier lock, with a B1I prompt
+phase error phi, reads about
+
+::
+
+   sc_metric = (P_B1I / P_B1C) * cos(2 phi) / (sqrt(29/44) + 3/8 * sqrt(1/11))^2
+             = 1.169 * (P_B1I / P_B1C) * cos(2 phi)
+
+where P_B1I / P_B1C is the power of the B1I signal against the whole B1C
+signal and the divisor is the signal share of P_C (`Discriminator sources`_).
+With B1I as strong as B1C the metric is about 1.17 before saturation, so the
+reset threshold of 0.6 asks for a phase error within about 30 degrees. For
+another power split the threshold is scaled by P_B1I / P_B1C. Once the B1I
+power is lost the metric falls by a factor of (1 - 2^-SH) per integration, and
+with SH = 2 it drops from 1.17 below 0.6 in 3 integrations. SC_LOSS then
+follows SEQ_LOSS_COUNT epochs later (`States`_). The noise of the
+metric grows as C/N0 falls, so weak signals need longer integrations or a
+larger SH.
 
 Loop filters
 ------------
@@ -2624,7 +2651,10 @@ entered.
 
 Going to REACQ stops the slot, increments the generation and clears pending
 shadows, as a STOP does, but the channel keeps its request and the Doppler it
-had (W_C in modes 2 to 5, W_I + F_SC in mode 1) for the search.
+had (W_C in modes 2 to 5, W_I + F_SC in mode 1) for the search. The
+integration that takes the channel to REACQ sends no loop request, because
+its update would not be committed, so a loss of lock drops nothing of the old
+generation and STALE_DROP does not count.
 
 Epoch budget
 ------------

@@ -40,7 +40,8 @@ Ports
      - Discriminator records from lnt_disc
    * - loop_req
      - lnt_loop_req_if.source
-     - One loop request per record, in record order
+     - One loop request per record, in record order, none for a record that
+       stops its channel
    * - seqctl
      - lnt_seqctl_if.source
      - single_epoch (HANDOFF or PULL_IN) and pilot_confirmed per channel
@@ -204,8 +205,11 @@ state change. Modes other than 5 stay in PLL_LOCK after the declaration.
 For example, with the reset values and one-epoch integrations, a channel
 started with a good signal shows state PULL_IN in the loop requests of its
 first 120 records and PLL_LOCK from record 121 on. If its C/N0 then drops below
-SEQ_CODE_LOCK_THR, the 20th low record takes it to REACQ. That record still
-shows PLL_LOCK but has commit 0, and the channel is stopped one cycle later.
+SEQ_CODE_LOCK_THR, the 20th low record takes it to REACQ, and the channel is
+stopped one cycle later. That record sends no loop request. Its update would
+not be committed anyway, and lnt_loop may reach it only after the stop has
+moved the generation on, where it would count as a stale drop. It still
+leaves the queues in its turn, so the records behind it keep their order.
 
 PULL_IN starts with the frequency-pull phase. A record whose integration began
 while dwell was below SEQ_DWELL_FLL carries freq_pull, so the loop takes the
@@ -259,8 +263,9 @@ queue (REQ_PENDING), a search running, or a detection waiting for its handoff.
 
 search.pending is REQ_PENDING outside manual operation, held low in the cycle
 of a cancel so that the engine never sees a withdrawal and the next request of
-a channel together. A cancel is pulsed when a start, a host STOP, the STOP
-or ACQUIRE command or MANUAL meets a pending or running request. A result for a request that is no longer
+a channel together. A cancel is pulsed when a start, a host STOP, clearing
+CTRL.TRACK_EN, the STOP or ACQUIRE command or MANUAL meets a pending or
+running request. A result for a request that is no longer
 running (it was cancelled) is ignored.
 
 lnt_chan_seq_launch takes the waiting channels in round-robin order, one at a
@@ -268,8 +273,9 @@ time, and only while CTRL.TRACK_EN is 1. It reads the detection from the RAM,
 computes the start with lnt_chan_seq_handoff (about 200 cycles), writes
 DUMP_NH_PHASE and then DUMP_SEC_PHASE with VALID clear (each waits for a cycle
 without a bit sync write) and offers the start on the handoff port. If
-TRACK_EN has dropped meanwhile, it starts over later with a fresh sample
-index. The offer is held until lnt_nco takes it.
+TRACK_EN drops meanwhile, the control withdraws the detection, as it
+withdraws every request then, and the launch unit drops it. The offer is held
+until lnt_nco takes it.
 
 A command or a host start withdraws a waiting detection. Before the offer, the
 launch unit drops it. Once the start is offered it can no longer be taken
@@ -294,7 +300,9 @@ A host STOP written to NCO_START reaches us as ``chanctl.host_stop``, in the
 cycle in which run shows the stop, also for a channel that is already
 stopped. It acts as the STOP command without the stop pulse: the state
 becomes IDLE, a pending or running request is cancelled and a waiting
-detection is withdrawn. It acts ahead of the other events of the cycle, so a
+detection is withdrawn. Clearing CTRL.TRACK_EN does the same for every
+channel at once, in the cycle after the register changes, while lnt_nco
+stops the running and starting ones. It acts ahead of the other events of the cycle, so a
 start that the NCO took after the stop (a GO or an offered handoff in the
 same cycle) still puts the channel in HANDOFF. On a stopped IDLE channel with
 nothing pending it changes nothing.
@@ -412,8 +420,9 @@ handoff starts and ambiguity verdicts come from a small C++ reference of the
 specification's formulas. The cases cover each transition of the state table,
 the loss checks, ambiguity windows that pass and fail (one fails only because
 of its weights), a random run of windows, the retry limits, the ACQUIRE
-refusals, cancels on STOP, ACQUIRE, MANUAL and a start, the wait for TRACK_EN,
-a refused start and a start withdrawn during its offer.
+refusals, cancels on STOP, ACQUIRE, MANUAL, a start and clearing TRACK_EN, the
+wait for TRACK_EN, a refused start, a start withdrawn during its offer, and
+the absence of a loop request for each record that stops its channel.
 
 
 Limitations

@@ -78,10 +78,10 @@ already cleared ``commit`` for such a request, and without the compare it
 would be dropped silently. A request that was committed when it left the
 sequencer and went stale later is counted here if we take it after the
 generation changed, and otherwise by the NCO when its commit arrives, so
-every update of an old run is counted once. Note that the record with which
-the sequencer leaves tracking (commit 0) is counted as well if it reaches us
-after the sequencer's own stop, which only happens when we are still busy
-with an earlier request.
+every update of an old run is counted once. The record with which the
+sequencer leaves tracking never reaches us, because the sequencer sends no
+request for it, so an ordinary loss of lock counts nothing here even when we
+are busy with other channels at the stop.
 
 A current request with ``commit`` clear is dropped without a count, and
 neither the row nor the shadow is touched. The filters therefore hold their

@@ -2,8 +2,9 @@
 // that forms lock flags, bit sync, pilot polarity and the ambiguity window, and
 // at its update stage the channel's state machine acts on it. The fields the
 // loop takes unchanged wait in a queue meanwhile and join the decision there,
-// so one loop request leaves per record and in record order. A lost channel
-// asks the acquisition engine for a search and is handed off from its result.
+// so one loop request leaves per record and in record order, except for the
+// record that stops its channel, which sends none. A lost channel asks the
+// acquisition engine for a search and is handed off from its result.
 module lnt_chan_seq
   import lnt_pkg::*;
   import lnt_chan_seq_pkg::*;
@@ -208,6 +209,7 @@ module lnt_chan_seq
       .rst_n            (rst_core_n),
       .dwell            (dwell),
       .cfg_mode         (cfg_mode),
+      .track_en         (cfg.ctrl.track_en),
       .run              (chanctl.run),
       .start_late       (chanctl.start_late),
       .gen              (chanctl.gen),
@@ -291,9 +293,9 @@ module lnt_chan_seq
       .rd_data (head_decision)
   );
 
-  // Loop requests
-  assign loop_req.valid = head_valid;
-  assign leave = head_valid && loop_req.ready;
+  // Loop requests, except for a withdrawn record, which leaves at once
+  assign loop_req.valid = head_valid && !head_decision.withdraw;
+  assign leave = head_valid && (head_decision.withdraw || loop_req.ready);
 
   always_comb begin
     loop_req.req = loop_req_t'{

@@ -16,6 +16,7 @@ module lnt_chan_seq_ctrl
     input seq_dwell_t                    dwell,
     /* verilator lint_on UNUSEDSIGNAL */
     input mode_e      [NUM_CHANNELS-1:0] cfg_mode,
+    input logic                          track_en,
 
     // NCO run status and stops
     input  logic [NUM_CHANNELS-1:0][      1:0] run,
@@ -110,6 +111,8 @@ module lnt_chan_seq_ctrl
   chan_t [NUM_CHANNELS-1:0] chan_q;
   chan_t [NUM_CHANNELS-1:0] chan_next;
   logic [NUM_CHANNELS-1:0][1:0] run_q;
+  logic track_en_q;
+  logic track_off;
   logic [NUM_CHANNELS-1:0] stop_q;
   logic [NUM_CHANNELS-1:0] stop_next;
   logic [NUM_CHANNELS-1:0] cancel_q;
@@ -337,6 +340,7 @@ module lnt_chan_seq_ctrl
 
   assign decision_valid = upd_valid;
   assign decision = seq_decision_t'{
+          withdraw: rec_leave,
           state: upd_chan.state,
           freq_pull: in_pull_in && (upd_chan.dwell < DEADLINE_W'(dwell.dwell_fll)),
           commit: upd_commit,
@@ -347,6 +351,9 @@ module lnt_chan_seq_ctrl
 
   //--------------------------------------------------------------------------
   // Record, host stops, requests, results, handoffs, run changes, then commands
+
+  // Clearing TRACK_EN acts as a STOP on every channel, stopped ones included
+  assign track_off = track_en_q && !track_en;
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
@@ -379,10 +386,10 @@ module lnt_chan_seq_ctrl
       event_set[c].pilot = record && upd_pilot_confirm;
       event_set[c].start_late = halted && (run_q[c] == CHAN_STARTING) && start_late[c];
 
-      // A host STOP acts as the STOP command, also on a stopped channel that
-      // waits for a search. It goes ahead of a start in the same cycle, which
-      // the NCO took after the stop.
-      if (host_stop[c]) begin
+      // A host STOP, or clearing TRACK_EN, acts as the STOP command, also on a
+      // stopped channel that waits for a search. It goes ahead of a start in
+      // the same cycle, which the NCO took after the stop.
+      if (host_stop[c] || track_off) begin
         cancel_next[c] = chan_next[c].req_pending || chan_next[c].searching;
         chan_next[c] = drop_request(leave_tracking(chan_next[c], STATE_IDLE));
       end
@@ -507,11 +514,13 @@ module lnt_chan_seq_ctrl
         chan_q[c] <= '{state: STATE_IDLE, mode: MODE_OFF, default: '0};
       end
       run_q <= '0;
+      track_en_q <= 1'b0;
       stop_q <= '0;
       cancel_q <= '0;
     end else begin
       chan_q <= chan_next;
       run_q <= run;
+      track_en_q <= track_en;
       stop_q <= stop_next;
       cancel_q <= cancel_next;
     end

@@ -105,8 +105,11 @@ package lnt_chan_seq_pkg;
     force_t in_force;
   } seq_payload_t;
 
-  // Fields decided by the sequencer for one record
+  // Fields decided by the sequencer for one record. A record that stops its
+  // channel is withdrawn: it leaves the queues without a loop request, so the
+  // loop never meets it after the stop and counts no stale drop for it.
   typedef struct packed {
+    logic withdraw;
     chan_state_e state;
     logic freq_pull;
     logic commit;

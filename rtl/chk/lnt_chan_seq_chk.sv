@@ -1,5 +1,5 @@
 // Assertions on lnt_chan_seq for handshakes, one loop request per record in
-// order, the commit rules, requests and handoffs, and the levels against the
+// order (none for a record that stops its channel), the commit rules, requests and handoffs, and the levels against the
 // state of each channel
 module lnt_chan_seq_chk
   import lnt_pkg::*;
@@ -21,6 +21,7 @@ module lnt_chan_seq_chk
     input logic decision_room,
     input logic head_valid,
     input logic payload_valid,
+    input logic withdrawn,
 
     // Update stage
     input logic                    upd_valid,
@@ -32,6 +33,7 @@ module lnt_chan_seq_chk
     input logic        [NUM_CHANNELS-1:0] pilot_confirmed,
     input logic        [NUM_CHANNELS-1:0] stop,
     input logic        [NUM_CHANNELS-1:0] host_stop,
+    input logic                           track_en,
     input logic        [NUM_CHANNELS-1:0][1:0] run,
     input seq_status_t [NUM_CHANNELS-1:0] status,
     input mode_e       [NUM_CHANNELS-1:0] mode,
@@ -76,11 +78,13 @@ module lnt_chan_seq_chk
   expect_t leaving;
   logic disc_take;
   logic req_take;
+  logic req_leave;
   logic any_enabled_event;
   logic channel_inside;
 
   assign disc_take = disc_valid && disc_ready;
   assign req_take = req_valid && req_ready;
+  assign req_leave = req_take || withdrawn;
 
   assign arriving = expect_t'{
           channel: disc.channel,
@@ -111,7 +115,7 @@ module lnt_chan_seq_chk
     if (!rst_n) begin
       expected.delete();
     end else begin
-      if (req_take && (expected.size() != 0)) begin
+      if (req_leave && (expected.size() != 0)) begin
         void'(expected.pop_front());
       end
       if (disc_take) begin
@@ -164,12 +168,23 @@ module lnt_chan_seq_chk
   a_one_record_per_channel :
   assert property (disc_take |-> !channel_inside);
 
-  // One request per record, in order, with the record's fields unchanged
+  // One request per record, in order, with the record's fields unchanged. A
+  // withdrawn record leaves in its turn without one.
   a_req_has_record :
-  assert property (req_take |-> expected.size() != 0);
+  assert property (req_leave |-> expected.size() != 0);
 
   a_req_order :
-  assert property (req_take && (expected.size() != 0) |-> leaving == expected[0]);
+  assert property (req_leave && (expected.size() != 0) |-> leaving == expected[0]);
+
+  a_withdrawn_no_request :
+  assert property (withdrawn |-> !req_valid);
+
+  a_withdrawn_stopped :
+  assert property (withdrawn |-> status[req.channel].state != STATE_PULL_IN &&
+      !state_locked(status[req.channel].state));
+
+  c_withdrawn :
+  cover property (withdrawn);
 
   a_decision_room :
   assert property (decision_push |-> decision_room);
@@ -275,6 +290,14 @@ module lnt_chan_seq_chk
 
     a_host_stop_cancel :
     assert property (rst_n && (host_stop[c] && status[c].req_pending) |=> search_cancel[c]);
+
+    // Clearing TRACK_EN acts as a host STOP on every channel
+    a_track_off_idle :
+    assert property (rst_n && $fell(track_en) && (run[c] == CHAN_STOPPED) |=>
+        (status[c].state == STATE_IDLE) && !status[c].req_pending && !handing[c]);
+
+    a_track_off_cancel :
+    assert property (rst_n && $fell(track_en) && status[c].req_pending |=> search_cancel[c]);
 
     c_host_stop_request :
     cover property (host_stop[c] && status[c].req_pending);

@@ -8,6 +8,8 @@ module lnt_seq_tb;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   // Cycles the bench's NCO spends starting a channel
   localparam int unsigned START_CYCLES = 8;
+  // Cycles in which a withdrawn record must send no loop request
+  localparam int unsigned WITHDRAW_WAIT = 40;
 
   // Register offsets in the sequencer window
   localparam reg_addr_t PLL_LOCK_THR = SEQ_BASE + 20'h000;
@@ -383,9 +385,10 @@ module lnt_seq_tb;
   endfunction
 
   // Sends one record of channel c and returns its loop request and the NCO
-  // words the record carried after its dump
+  // words the record carried after its dump. A record that stops its channel
+  // must send no loop request.
   task automatic send(input int c, input rec_spec_t s, output loop_req_t req,
-                      output disc_t rec);
+                      output disc_t rec, input bit withdrawn = 1'b0);
     int unsigned waited;
     rec = '0;
     epoch_tag[c] = epoch_tag[c] + EPOCH_W'(s.epochs);
@@ -414,6 +417,14 @@ module lnt_seq_tb;
     @(posedge clk_core);
     while (!discriminators.ready) @(posedge clk_core);
     discriminators.valid <= 1'b0;
+    req = '0;
+    if (withdrawn) begin
+      repeat (WITHDRAW_WAIT) @(posedge clk_core);
+      check(requests.size() == 0, $sformatf(
+            "channel %0d: a loop request for the record that stops the channel", c));
+      requests.delete();
+      return;
+    end
     waited = 0;
     while (requests.size() == 0) begin
       @(posedge clk_core);
@@ -435,6 +446,14 @@ module lnt_seq_tb;
     check(req.state == state, $sformatf("channel %0d %s: request state %s, expected %s", c, what,
                                         req.state.name(), state.name()));
     check(req.commit == commit, $sformatf("channel %0d %s: commit %0d", c, what, req.commit));
+  endtask
+
+  // The record that stops the channel
+  task automatic leave(input int c, input rec_spec_t s, input string what, output disc_t rec);
+    loop_req_t req;
+    int unsigned stops = stop_count[c];
+    send(c, s, req, rec, 1'b1);
+    check(stop_count[c] == stops + 1, $sformatf("channel %0d %s: no stop", c, what));
   endtask
 
   task automatic steps(input int c, input int count, input rec_spec_t s, input chan_state_e state,
@@ -679,7 +698,7 @@ module lnt_seq_tb;
     clear_events(c);
     stop_count[c] = 0;
     steps(c, SET_LOSS - 1, spec(.code_ok(0)), STATE_FALLBACK, "code loss");
-    step(c, spec(.code_ok(0)), STATE_FALLBACK, 1'b0, "code loss, last record", req, rec);
+    leave(c, spec(.code_ok(0)), "code loss, last record", rec);
     repeat (2) @(posedge clk_core);
     expect_state(c, STATE_REACQ, "after the code loss");
     expect_event(c, EV_CODE_LOSS, 1'b1, "code loss");
@@ -719,7 +738,7 @@ module lnt_seq_tb;
     steps(c, SET_PULLIN, spec(), STATE_PULL_IN, "pull-in");
     clear_events(c);
     steps(c, SET_PLL + SET_LOSS - 1, spec(.pll_ok(0)), STATE_PLL_LOCK, "no PLL lock");
-    step(c, spec(.pll_ok(0)), STATE_PLL_LOCK, 1'b0, "lock timeout", req, rec);
+    leave(c, spec(.pll_ok(0)), "lock timeout", rec);
     repeat (2) @(posedge clk_core);
     expect_state(c, STATE_REACQ, "after the lock timeout");
     expect_event(c, EV_CARRIER_LOSS, 1'b1, "lock timeout");
@@ -745,7 +764,7 @@ module lnt_seq_tb;
     expect_state(d, STATE_PLL_LOCK, "after a stale record");
     clear_events(d);
     steps(d, SET_LOSS - 1, spec(.pll_ok(0)), STATE_PLL_LOCK, "carrier loss");
-    step(d, spec(.pll_ok(0)), STATE_PLL_LOCK, 1'b0, "carrier loss", req, rec);
+    leave(d, spec(.pll_ok(0)), "carrier loss", rec);
     expect_state(d, STATE_REACQ, "after the carrier loss");
     expect_event(d, EV_CARRIER_LOSS, 1'b1, "carrier loss");
     expect_event(d, EV_CODE_LOSS, 1'b0, "carrier loss");
@@ -759,7 +778,7 @@ module lnt_seq_tb;
     wait_running(c);
     steps(c, SET_PULLIN - 1, spec(.code_ok(0)), STATE_PULL_IN, "pull-in");
     clear_events(c);
-    step(c, spec(.code_ok(0)), STATE_PULL_IN, 1'b0, "end of pull-in", req, rec);
+    leave(c, spec(.code_ok(0)), "end of pull-in", rec);
     expect_state(c, STATE_REACQ, "after pull-in without code lock");
     expect_event(c, EV_CODE_LOSS, 1'b1, "pull-in without code lock");
     check(search.d_last[c] == rec.in_force.next_b1i_freq + F_SC, $sformatf(
@@ -845,9 +864,10 @@ module lnt_seq_tb;
   task automatic case_withdraw(int c);
     int unsigned stops;
     int unsigned waited;
-    command(c, CMD_ACQUIRE, 1'b0, "ACQUIRE");
-    take_request(c);
     track_en <= 1'b0;
+    @(posedge clk_core);
+    command(c, CMD_ACQUIRE, 1'b0, "ACQUIRE with TRACK_EN 0");
+    take_request(c);
     phase_writes.delete();
     report(c, 1'b1, 1234, 32'h0000_8000, 48'd4_900_000);
     repeat (100) @(posedge clk_core);
@@ -871,6 +891,35 @@ module lnt_seq_tb;
     check(run_q[c] == 0, "the withdrawn start does not run");
     expect_state(c, STATE_IDLE, "after the withdrawn start");
     phase_writes.delete();
+  endtask
+
+  // Clearing TRACK_EN withdraws the pending request of one stopped channel and
+  // the running search of another, and both go to IDLE
+  task automatic case_track_off(int c, int d);
+    int unsigned cancels_c;
+    int unsigned cancels_d;
+    command(c, CMD_ACQUIRE, 1'b0, "ACQUIRE");
+    command(d, CMD_ACQUIRE, 1'b0, "ACQUIRE");
+    take_request(d);
+    expect_state(c, STATE_REACQ, "with its request pending");
+    expect_state(d, STATE_REACQ, "with its search running");
+    check(search.pending[c] && !search.pending[d], "one request pending and one taken");
+    cancels_c = cancel_count[c];
+    cancels_d = cancel_count[d];
+    track_en <= 1'b0;
+    repeat (4) @(posedge clk_core);
+    expect_state(c, STATE_IDLE, "after TRACK_EN is cleared");
+    expect_state(d, STATE_IDLE, "after TRACK_EN is cleared");
+    check(cancel_count[c] == cancels_c + 1, "clearing TRACK_EN cancels a pending request");
+    check(cancel_count[d] == cancels_d + 1, "clearing TRACK_EN cancels a running search");
+    check(!search.pending[c] && !search.pending[d], "no request after TRACK_EN is cleared");
+    report(d, 1'b1, 9, 32'h200, 48'd2);
+    check(!u_chan_seq.handing[d], "a result of a search withdrawn by TRACK_EN is ignored");
+    track_en <= 1'b1;
+    repeat (20) @(posedge clk_core);
+    check(!search.pending[c] && !search.pending[d], "no request comes back with TRACK_EN");
+    expect_state(c, STATE_IDLE, "once TRACK_EN is set again");
+    check(!handoff.valid && offers.size() == 0, "no handoff after TRACK_EN is cleared");
   endtask
 
   task automatic case_start_late(int c);
@@ -939,6 +988,7 @@ module lnt_seq_tb;
     case_legacy(3);
     case_acquire(4);
     case_withdraw(5);
+    case_track_off(8, 9);
     case_start_late(7);
     case_ambiguity_random(6);
 
