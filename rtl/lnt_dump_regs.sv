@@ -46,11 +46,7 @@ module lnt_dump_regs
     logic [NH_OFFSET_W-1:0] offset;
   } nh_phase_reg_t;
 
-  logic access;
   logic [OFFSET_W-1:0] offset;
-  logic in_window;
-  logic aligned;
-  logic full_strobe;
   logic [CHAN_W-1:0] channel;
   logic channel_ok;
 
@@ -61,7 +57,6 @@ module lnt_dump_regs
   logic mapped;
   logic read_only;
   logic refused;
-  logic error;
   logic write_ok;
 
   logic write_valid;
@@ -77,13 +72,30 @@ module lnt_dump_regs
   logic [NH_OFFSET_W-1:0] read_nh_offset;
   reg_data_t read_data;
 
+  // Window signals from the slave cell
+  logic access;
+  logic error;
+  logic request_ok;
+
+  lnt_reg_slave #(
+      .BASE(DUMP_BASE),
+      .OFFSET_W(OFFSET_W)
+  ) u_slave (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_bus(reg_bus),
+      .mapped(mapped),
+      .read_only(read_only),
+      .refused(refused),
+      .read_data(read_data),
+      .access(access),
+      .offset(offset),
+      .request_ok(request_ok),
+      .error(error),
+      .write_ok(write_ok)
+  );
+
   // Decode
-  assign reg_bus.req_ready = rst_n;
-  assign access = reg_bus.req_valid && reg_bus.req_ready;
-  assign offset = reg_bus.req_addr[OFFSET_W-1:0];
-  assign in_window = reg_bus.req_addr[REG_ADDR_W-1:OFFSET_W] == DUMP_BASE[REG_ADDR_W-1:OFFSET_W];
-  assign aligned = offset[1:0] == 2'b00;
-  assign full_strobe = reg_bus.req_wstrb == '1;
   assign channel = offset[2+:CHAN_W];
   assign channel_ok = (offset[CHAN_OFFSET_W-1:2] < (CHAN_OFFSET_W - 2)'(NUM_CHANNELS));
 
@@ -109,10 +121,6 @@ module lnt_dump_regs
       refused = write_nh_offset > NH_OFFSET_W'(NH_OFFSET_MAX);
     end
   end
-
-  assign error = !in_window || !aligned || !mapped ||
-      (reg_bus.req_write && (!full_strobe || read_only || refused));
-  assign write_ok = access && reg_bus.req_write && !error;
 
   // Phase writes of the host and of the sequencer
   assign host_sec_write = write_ok && hit_sec_phase;
@@ -182,21 +190,6 @@ module lnt_dump_regs
     end
     if (hit_nh_phase) begin
       read_data = nh_phase_reg_t'{valid: read_nh_valid, offset: read_nh_offset, default: '0};
-    end
-  end
-
-  // Response, one cycle after the request
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reg_bus.rsp_valid <= 1'b0;
-      reg_bus.rsp_error <= 1'b0;
-      reg_bus.rsp_rdata <= '0;
-    end else begin
-      reg_bus.rsp_valid <= access;
-      if (access) begin
-        reg_bus.rsp_error <= error;
-        reg_bus.rsp_rdata <= (error || reg_bus.req_write) ? '0 : read_data;
-      end
     end
   end
 

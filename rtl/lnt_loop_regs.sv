@@ -40,11 +40,7 @@ module lnt_loop_regs
   logic [FREQ_W-1:0] f_sc_q;
   logic [FREQ_W-1:0] f_tick_q;
 
-  logic access;
   logic [OFFSET_W-1:0] offset;
-  logic in_window;
-  logic aligned;
-  logic full_strobe;
   logic [PROFILE_W-1:0] profile;
   logic [REG_INDEX_W-1:0] index;
   logic in_profiles;
@@ -54,18 +50,34 @@ module lnt_loop_regs
   logic hit_f_tick;
   logic mapped;
   logic refused;
-  logic error;
   logic write_ok;
   coef_t read_coef;
   reg_data_t read_data;
 
+  // Window signals from the slave cell
+  logic access;
+  logic error;
+  logic request_ok;
+
+  lnt_reg_slave #(
+      .BASE(LOOP_BASE),
+      .OFFSET_W(OFFSET_W)
+  ) u_slave (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_bus(reg_bus),
+      .mapped(mapped),
+      .read_only(1'b0),
+      .refused(refused),
+      .read_data(read_data),
+      .access(access),
+      .offset(offset),
+      .request_ok(request_ok),
+      .error(error),
+      .write_ok(write_ok)
+  );
+
   // Decode
-  assign reg_bus.req_ready = rst_n;
-  assign access = reg_bus.req_valid && reg_bus.req_ready;
-  assign offset = reg_bus.req_addr[OFFSET_W-1:0];
-  assign in_window = reg_bus.req_addr[REG_ADDR_W-1:OFFSET_W] == LOOP_BASE[REG_ADDR_W-1:OFFSET_W];
-  assign aligned = offset[1:0] == 2'b00;
-  assign full_strobe = reg_bus.req_wstrb == '1;
   assign profile = offset[PROFILE_BLOCK_W+:PROFILE_W];
   assign index = offset[2+:REG_INDEX_W];
   assign in_profiles = offset[OFFSET_W-1:PROFILE_AREA_W] == '0;
@@ -78,9 +90,6 @@ module lnt_loop_regs
   assign mapped = hit_coef || hit_pullin_avg || hit_f_sc || hit_f_tick;
   assign refused = reg_bus.req_write && hit_pullin_avg &&
       (reg_bus.req_wdata[ROUNDS_LSB+:ROUNDS_W] == '0);
-  assign error = !in_window || !aligned || !mapped || (reg_bus.req_write && !full_strobe) || refused;
-  assign write_ok = access && reg_bus.req_write && !error;
-
   // Writable registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -144,21 +153,6 @@ module lnt_loop_regs
     end
     if (hit_f_tick) begin
       read_data = f_tick_q;
-    end
-  end
-
-  // Response, one cycle after the request
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reg_bus.rsp_valid <= 1'b0;
-      reg_bus.rsp_error <= 1'b0;
-      reg_bus.rsp_rdata <= '0;
-    end else begin
-      reg_bus.rsp_valid <= access;
-      if (access) begin
-        reg_bus.rsp_error <= error;
-        reg_bus.rsp_rdata <= (error || reg_bus.req_write) ? '0 : read_data;
-      end
     end
   end
 
