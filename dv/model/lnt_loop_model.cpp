@@ -320,7 +320,6 @@ DiscExpect DiscReference::compute(const IntgRecord &intg, bool single_epoch, boo
   if (x.pref_pilot) n = (73 * n) >> 6;
   const __int128 i_in = pr * pr - pi * pi;
   const __int128 j_in = ir * ir - ii * ii;
-  const __int128 k_in = ir * ir + ii * ii;
   Smooth &s = smooth_[intg.channel % kChannels];
   const unsigned sh = settings.shift;
   if (intg.first) {
@@ -328,13 +327,11 @@ DiscExpect DiscReference::compute(const IntgRecord &intg, bool single_epoch, boo
     s.n = n;
     s.i = i_in;
     s.j = j_in;
-    s.k = k_in;
   } else {
     s.p += (p - s.p) >> sh;
     s.n += (n - s.n) >> sh;
     s.i += (i_in - s.i) >> sh;
     s.j += (j_in - s.j) >> sh;
-    s.k += (k_in - s.k) >> sh;
   }
 
   if (s.p <= s.n) {
@@ -347,7 +344,9 @@ DiscExpect DiscReference::compute(const IntgRecord &intg, bool single_epoch, boo
                double(settings.cn0_scale) / 256.0;
   }
   x.pll_metric = s.p != 0 ? double(s.i) / double(s.p) : 0.0;
-  x.sc_metric = s.k != 0 ? double(s.j) / double(s.k) : 0.0;
+  // In-phase B1I power against the prompt's signal power, so that a loss of
+  // B1I power is not hidden by a denominator that falls with it
+  x.sc_metric = s.p > s.n ? double(s.j) / double(s.p - s.n) : 0.0;
   return x;
 }
 
@@ -975,6 +974,11 @@ void CorrelatorGenerator::set_cn0(double dbhz) {
   const double n0 = 2.0 * noise_sigma_ * noise_sigma_ / kSampleRate;
   amp_b1c_ = std::sqrt(db_to_ratio(dbhz) * n0);
   amp_b1i_ = amp_b1c_ * std::sqrt(db_to_ratio(truth_.b1i_to_b1c_db));
+}
+
+void CorrelatorGenerator::set_b1i_to_b1c(double db) {
+  truth_.b1i_to_b1c_db = db;
+  set_cn0(truth_.cn0_dbhz);
 }
 
 uint32_t CorrelatorGenerator::nh_code() const {

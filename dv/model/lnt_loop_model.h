@@ -267,7 +267,6 @@ class DiscReference {
     __int128 n = 0;
     __int128 i = 0;
     __int128 j = 0;
-    __int128 k = 0;
   };
   // E, P and L of the FLL code of the previous integration
   struct Previous {
@@ -507,6 +506,8 @@ class CorrelatorGenerator {
   void set_doppler(double hz) { truth_.doppler_hz = hz; }
   // A change of the signal level from the next integration on, the noise unchanged
   void set_cn0(double dbhz);
+  // A change of the B1I level against B1C from the next integration on
+  void set_b1i_to_b1c(double db);
   const SignalTruth &truth() const { return truth_; }
   const std::vector<uint8_t> &secondary() const { return secondary_; }
   uint32_t nh_code() const;

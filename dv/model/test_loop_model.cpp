@@ -454,6 +454,62 @@ void test_fll_long() {
 }
 
 // FREQ profile, FLL_LONG and the rounds of the pull-in correction
+// Subcarrier lock metric of "C/N0 and lock metrics": Jbar over the excess of
+// the PLL prompt's power over the scaled noise, here P_C in mode 5
+void test_sc_metric() {
+  lnt::IntgRecord r;
+  r.channel = 5;
+  r.mode = lnt::kModeJoint;
+  r.epochs = 1;
+  r.first = true;
+  r.re[lnt::kPilotP] = 800;
+  r.re[lnt::kB1iP] = 700;
+  r.re[lnt::kNoise] = 200;
+  lnt::DiscSettings settings;
+  settings.shift = 2;
+  lnt::DiscReference disc;
+
+  // Smoothing and the ratio written out again from the formulas
+  const int64_t p = 800 * 800;
+  const int64_t n = (73 * 200 * 200) >> 6;
+  int64_t j = 700 * 700;
+  lnt::DiscExpect x = disc.compute(r, false, false, settings);
+  check(x.pref_pilot, "mode 5 after PULL_IN takes P_C as the PLL prompt");
+  check(std::fabs(x.sc_metric - double(j) / double(p - n)) < 1e-12, "sc_metric is Jbar / (Pbar - Nbar)",
+        fmt("%.6f", x.sc_metric));
+
+  // B1I drops by 40 dB while the pilot holds: a quarter less per record with SH = 2
+  r.first = false;
+  r.re[lnt::kB1iP] = 7;
+  unsigned below = 0;
+  for (unsigned k = 1; k <= 4; ++k) {
+    r.epoch = k;
+    j += (49 - j) >> 2;
+    x = disc.compute(r, false, false, settings);
+    check(std::fabs(x.sc_metric - double(j) / double(p - n)) < 1e-12, "sc_metric follows Jbar after the drop",
+          fmt("record %u: %.6f, expected %.6f", k, x.sc_metric, double(j) / double(p - n)));
+    if (below == 0 && x.sc_metric < 0.6) below = k;
+  }
+  check(below == 2, "sc_metric below 0.6 on the second record after a 40 dB drop of B1I", fmt("record %u", below));
+
+  // No excess of the prompt over the noise reads 0, whatever Jbar is
+  lnt::IntgRecord weak = r;
+  weak.channel = 6;
+  weak.first = true;
+  weak.re[lnt::kPilotP] = 100;
+  weak.re[lnt::kB1iP] = 700;
+  x = disc.compute(weak, false, false, settings);
+  check(x.sc_metric == 0.0, "sc_metric is 0 when Pbar is not above Nbar", fmt("%.6f", x.sc_metric));
+
+  // A B1I prompt at 45 degrees has no in-phase excess
+  weak.channel = 7;
+  weak.re[lnt::kPilotP] = 800;
+  weak.re[lnt::kB1iP] = 500;
+  weak.im[lnt::kB1iP] = 500;
+  x = disc.compute(weak, false, false, settings);
+  check(x.sc_metric == 0.0, "sc_metric is 0 for a B1I prompt at 45 degrees", fmt("%.6f", x.sc_metric));
+}
+
 void test_pull_in_structure() {
   lnt::ChannelConfig config;
   config.mode = lnt::kModeB1cPilot;
@@ -760,6 +816,7 @@ int main(int argc, char **argv) {
   test_closed_loop();
   test_pull_in();
   test_fll_long();
+  test_sc_metric();
   test_pull_in_structure();
   test_combined_delay();
   test_fll_epl();

@@ -10,6 +10,7 @@
 #include <cstdlib>
 #include <deque>
 #include <functional>
+#include <iterator>
 #include <memory>
 #include <string>
 #include <vector>
@@ -549,14 +550,17 @@ struct Bench {
     ch.discs.push_back(d);
     if (ch.discs.size() > 64) ch.discs.pop_front();
 
+    // The record that stops the channel sends no loop request
     const lnt::SeqStep s = seq_ref.on_disc(d, ch.gen, seq_settings);
-    Expected e;
-    e.request = s.request;
-    e.stop = s.stop;
-    ch.expected.push_back(e);
     if (s.stop) {
       ++ch.stops_expected;
       ch.stop_due = now + kStopWindow;
+      if (ch.outstanding > 0) --ch.outstanding;
+    } else {
+      Expected e;
+      e.request = s.request;
+      e.stop = s.stop;
+      ch.expected.push_back(e);
     }
     if (s.declared && ch.lock_epoch < 0) ch.lock_epoch = int(ch.epochs + d.epochs);
     if (verbose && (s.declared || s.stop)) {
@@ -1125,6 +1129,7 @@ struct Bench {
   void test_throughput();
   void test_modes();
   void test_sequencer();
+  void test_b1i_loss();
   void set_dwells(unsigned dwell_pll, unsigned loss_count, unsigned dwell_sc, unsigned ambig_epochs,
                   unsigned fallback_dwell);
   void test_subcarrier_edge();
@@ -1502,6 +1507,210 @@ void Bench::test_sequencer() {
         "SEQ_CH_STATE 0x%05x after ACQUIRE, expected REACQ with REQ_PENDING", state);
   command(21, lnt::kCmdStop);
   write(LNT_SEQ_CH_EVENT_EN(c), 0);
+}
+
+// Subcarrier lock in COHERENT: SC_LOCKED held at full B1I power from 30 to 60
+// dB-Hz, each row with an integration length and lock filter fit for its C/N0,
+// and a 35 dB drop of B1I power alone at 60 dB-Hz after the first row.
+// SC_LOCKED must clear within SEQ_LOSS_COUNT epochs of the drop, the channel
+// falls back with SC_LOSS and no code or carrier loss, and its retry reaches
+// COHERENT again once the power is back. The rows then step down in C/N0.
+void Bench::test_b1i_loss() {
+  struct Row {
+    double cn0;
+    unsigned epochs;
+    unsigned shift;
+    unsigned window;
+  };
+  const Row rows[] = {{60.0, 1, 2, 400}, {50.0, 1, 2, 400}, {40.0, 2, 3, 400}, {30.0, 10, 4, 600}};
+  // The 30 dB-Hz row runs with target 3, whose 30 dB-Hz rows are a known
+  // issue: on some noise the channel falls back within 50 epochs of the step
+  // down from 40 dB-Hz.
+  const size_t row_count = scenario == kScenarioTarget3 ? std::size(rows) : std::size(rows) - 1;
+  constexpr unsigned kSettleEpochs = 100;
+  constexpr unsigned kLossCount = 10;
+  constexpr unsigned kFallbackDwell = 15;
+  constexpr unsigned kDwellSc = 10;
+  constexpr unsigned kAmbiguityEpochs = 10;
+  constexpr double kDropDb = -35.0;
+  const unsigned c = 10;
+  note("subcarrier lock in COHERENT at full B1I power, then a %.0f dB drop of B1I power, mode 5", -kDropDb);
+
+  const lnt::SeqSettings saved_seq = seq_settings;
+  const lnt::DiscSettings saved_disc = disc_settings;
+  write(LNT_SEQ_LOSS_COUNT, kLossCount);
+  seq_settings.loss_count = kLossCount;
+  write(LNT_SEQ_FALLBACK_DWELL, kFallbackDwell);
+  seq_settings.fallback_dwell = kFallbackDwell;
+  write(LNT_SEQ_DWELL_SC, kDwellSc);
+  seq_settings.dwell_sc = kDwellSc;
+  write(LNT_SEQ_AMBIG_EPOCHS, kAmbiguityEpochs);
+  seq_settings.ambig_epochs = kAmbiguityEpochs;
+  set_disc_settings(0, 2);
+  write(LNT_SEQ_CH_EVENT_EN(c), 0xFFu);
+
+  configure(c, lnt::kModeJoint, 1, profile_word(4, 5, 5, 6));
+  Channel &ch = channels[c];
+  lnt::SignalTruth t;
+  t.cn0_dbhz = 50.0;
+  t.doppler_hz = -1200.0;
+  t.carrier_phase_cycles = rng.uniform();
+  t.code_offset_ticks = 0.05;
+  t.epoch_offset = 0;
+  t.seed = rng.next();
+  lnt::NcoStart staged = handoff(lnt::kModeJoint, t.doppler_hz, 5.0, 10 * unsigned(rng.below(1700)), 0);
+  t.b1i_phase_cycles = CorrelatorGenerator::tied_b1i_phase(t, staged);
+  staged.b1c_phase = uint32_t(int64_t(std::floor((t.carrier_phase_cycles + 0.25 - 1.0 / 64.0) * lnt::kAngleScale)));
+  staged.b1i_phase = uint32_t(int64_t(std::floor((t.b1i_phase_cycles - 1.0 / 64.0) * lnt::kAngleScale)));
+  ch.phases.nh_valid = true;
+  ch.phases.nh_offset = 0;
+  ch.phases.sec_valid = true;
+  ch.phases.sec_offset = 0;
+  channels_changed = true;
+  start_channel(c, staged, t);
+
+  auto sc_locked = [&] { return ch.last_disc.sc_metric >= seq_settings.sc_thr; };
+  auto restore = [&] {
+    command(c, lnt::kCmdStop);
+    write(LNT_SEQ_CH_EVENT_EN(c), 0);
+    write(LNT_SEQ_LOSS_COUNT, saved_seq.loss_count);
+    write(LNT_SEQ_FALLBACK_DWELL, saved_seq.fallback_dwell);
+    write(LNT_SEQ_DWELL_SC, saved_seq.dwell_sc);
+    write(LNT_SEQ_AMBIG_EPOCHS, saved_seq.ambig_epochs);
+    write(LNT_SEQ_CODE_LOCK_THR, saved_seq.code_thr);
+    write(LNT_SEQ_PLL_LOCK_THR, uint32_t(saved_seq.pll_thr) & 0xFFFFu);
+    seq_settings = saved_seq;
+    set_disc_settings(saved_disc.cn0_scale, saved_disc.shift);
+    ch.phases = Wipe{};
+    ch.config.epochs = 1;
+    channels_changed = true;
+  };
+  // Steps until the channel is in a state, within a number of epochs
+  auto step_until = [&](unsigned state, unsigned limit) {
+    unsigned spent = 0;
+    while (ch.run == 2 && spent < limit) {
+      step_channel(c);
+      spent += ch.last_request.epochs;
+      if (ch.last_request.state == state) return true;
+    }
+    return false;
+  };
+
+  if (!step_until(lnt::kStateCoherent, 1500)) {
+    fail("B1I loss: COHERENT not reached at 50 dB-Hz (state %s)", lnt::state_name(ch.last_request.state));
+    restore();
+    return;
+  }
+  write(LNT_SEQ_CH_EVENT(c), 0xFFu);
+
+  // Full power: no record without SC_LOCKED and no fallback
+  auto hold = [&](const Row &row) {
+    ch.generator->set_cn0(row.cn0);
+    ch.config.epochs = row.epochs;
+    channels_changed = true;
+    set_disc_settings(0, row.shift);
+    unsigned spent = 0;
+    unsigned measured = 0;
+    unsigned clear = 0;
+    int lowest = 32767;
+    while (ch.run == 2 && spent < kSettleEpochs + row.window) {
+      step_channel(c);
+      spent += ch.last_request.epochs;
+      if (ch.last_request.state != lnt::kStateCoherent) break;
+      if (spent <= kSettleEpochs || ch.last_request.epochs != row.epochs) continue;
+      measured += row.epochs;
+      lowest = std::min(lowest, ch.last_disc.sc_metric);
+      if (!sc_locked()) ++clear;
+    }
+    note("B1I loss: %.0f dB-Hz, N = %u, SHIFT %u: %u epochs measured, %u records without SC_LOCKED, lowest "
+         "metric %.3f (threshold %.3f)", row.cn0, row.epochs, row.shift, measured, clear, lowest / 32768.0,
+         seq_settings.sc_thr / 32768.0);
+    const unsigned state = ch.run == 2 ? ch.last_request.state : seq_ref.state(c);
+    const bool held = state == lnt::kStateCoherent && measured >= row.window && clear == 0;
+    check(held, "B1I loss: at full power, %.0f dB-Hz, N = %u: state %s after %u epochs, %u of %u epochs measured, "
+          "%u records without SC_LOCKED, SEQ_CH_EVENT 0x%02x", row.cn0, row.epochs, lnt::state_name(state), spent,
+          measured, row.window, clear, read(LNT_SEQ_CH_EVENT(c)));
+    if (held) return true;
+
+    // The records that led out of COHERENT
+    const size_t first = ch.discs.size() > 8 ? ch.discs.size() - 8 : 0;
+    for (size_t i = first; i < ch.discs.size(); ++i) {
+      const DiscRecord &d = ch.discs[i];
+      note("B1I loss: record epoch %u N %u: sc_metric %.3f pll_metric %.3f cn0 %.2f P_I (%d, %d) P_C (%d, %d)",
+           d.epoch, d.epochs, d.sc_metric / 32768.0, d.pll_metric / 32768.0, d.cn0 / 256.0, d.prompt_i_re,
+           d.prompt_i_im, d.prompt_c_re, d.prompt_c_im);
+    }
+    restore();
+    return false;
+  };
+  if (!hold(rows[0])) return;
+  const uint32_t events_full = read(LNT_SEQ_CH_EVENT(c));
+  check(!(events_full & (lnt::kEventScLoss | lnt::kEventCodeLoss | lnt::kEventCarrierLoss)),
+        "B1I loss: SEQ_CH_EVENT 0x%02x at full power", events_full);
+
+  // The drop, from the next integration on
+  ch.generator->set_b1i_to_b1c(kDropDb);
+  unsigned after = 0;
+  int cleared_at = -1;
+  int fallback_at = -1;
+  while (ch.run == 2 && after < 4 * kLossCount) {
+    step_channel(c);
+    after += ch.last_request.epochs;
+    if (cleared_at < 0 && !sc_locked()) {
+      cleared_at = int(after);
+      const uint32_t state = read(LNT_SEQ_CH_STATE(c));
+      check(!(state & lnt::kStateScLocked), "B1I loss: SEQ_CH_STATE 0x%05x shows SC_LOCKED with the metric %.3f "
+            "below the threshold", state, ch.last_disc.sc_metric / 32768.0);
+    }
+    if (ch.last_request.state == lnt::kStateFallback) {
+      fallback_at = int(after);
+      break;
+    }
+  }
+  note("B1I loss: SC_LOCKED clear %d epochs after the drop, FALLBACK after %d (SEQ_LOSS_COUNT %u)", cleared_at,
+       fallback_at, kLossCount);
+  check(cleared_at > 0 && cleared_at <= int(kLossCount),
+        "B1I loss: SC_LOCKED cleared %d epochs after the drop, limit SEQ_LOSS_COUNT = %u", cleared_at, kLossCount);
+  check(fallback_at > 0 && fallback_at <= cleared_at + int(kLossCount),
+        "B1I loss: FALLBACK %d epochs after the drop, SC_LOCKED clear from %d and SEQ_LOSS_COUNT %u", fallback_at,
+        cleared_at, kLossCount);
+  const uint32_t events = read(LNT_SEQ_CH_EVENT(c));
+  check((events & lnt::kEventScLoss) && !(events & (lnt::kEventCodeLoss | lnt::kEventCarrierLoss)),
+        "B1I loss: SEQ_CH_EVENT 0x%02x after the drop, expected SC_LOSS without CODE_LOSS or CARRIER_LOSS", events);
+
+  // Power back: the retry closes the branch again and reaches COHERENT
+  ch.generator->set_b1i_to_b1c(0.0);
+  const bool retried = step_until(lnt::kStateScEnable, kFallbackDwell + 4);
+  const uint32_t state = read(LNT_SEQ_CH_STATE(c));
+  const unsigned retries = (state >> LNT_SEQ_CH_STATE_SC_RETRIES_SHIFT) & LNT_SEQ_CH_STATE_SC_RETRIES_MASK;
+  check(retried && retries == 1, "B1I loss: no retry within %u epochs of FALLBACK (SEQ_CH_STATE 0x%05x)",
+        kFallbackDwell + 4, state);
+  const bool back = retried && step_until(lnt::kStateCoherent, kDwellSc + 2 * kAmbiguityEpochs + 10);
+  check(back, "B1I loss: COHERENT not reached again after the retry (state %s)",
+        lnt::state_name(ch.last_request.state));
+  const uint32_t events_end = read(LNT_SEQ_CH_EVENT(c));
+  check(!(events_end & (lnt::kEventCodeLoss | lnt::kEventCarrierLoss)),
+        "B1I loss: SEQ_CH_EVENT 0x%02x after the retry", events_end);
+  if (!back) {
+    restore();
+    return;
+  }
+  // The PLL and code thresholds are those of target 3, because at 30 dB-Hz the
+  // PLL metric of this bench's lock profile dips below 0.6 and the C/N0
+  // estimate reads near 27.5 dB-Hz, and a single 10 ms record below either
+  // is a loss. The subcarrier threshold stays at 0.6.
+  write(LNT_SEQ_PLL_LOCK_THR, 0x2000);
+  seq_settings.pll_thr = 0x2000;
+  write(LNT_SEQ_CODE_LOCK_THR, 0x1400);
+  seq_settings.code_thr = 0x1400;
+  write(LNT_SEQ_CH_EVENT(c), 0xFFu);
+  for (size_t r = 1; r < row_count; ++r) {
+    if (!hold(rows[r])) return;
+  }
+  const uint32_t events_rows = read(LNT_SEQ_CH_EVENT(c));
+  check(!(events_rows & (lnt::kEventScLoss | lnt::kEventCodeLoss | lnt::kEventCarrierLoss)),
+        "B1I loss: SEQ_CH_EVENT 0x%02x at full power after the retry", events_rows);
+  restore();
 }
 
 void Bench::set_dwells(unsigned dwell_pll, unsigned loss_count, unsigned dwell_sc, unsigned ambig_epochs,
@@ -1961,6 +2170,8 @@ void Bench::scenario_run() {
       // Thresholds low enough for 30 dB-Hz, where the 1 ms metrics sit near 0.5
       set_seq_settings(0, kDwellPullIn, 0x2000, 0x2000, 0x1400);
       test_range();
+      set_seq_settings(kDwellFll, kDwellPullIn, 0x4CCD, 0x4CCD, 0x1A00);
+      test_b1i_loss();
     } else {
       set_seq_settings(kDwellFll, kDwellPullIn, 0x4CCD, 0x4CCD, 0x1A00);
       test_pull_in();
@@ -1975,6 +2186,7 @@ void Bench::scenario_run() {
   test_discriminators();
   test_throughput();
   test_modes();
+  test_b1i_loss();
   test_sequencer();
   test_subcarrier_edge();
   test_pull_in();
