@@ -9,8 +9,10 @@ EQUIV_VERSION = eqcheck --version
 
 # Simulator: compile and run in one step
 #   $(call sim_run,SOURCES,TOP,SEED,STATUS_FILE,EXTRA_WORDS)
-# SOURCES holds -f lists and SystemVerilog files.
-sim_run = poppy sim $(1) --top $(2) --seed $(3) --status $(4) --status-ended $(5)
+# SOURCES holds -f lists and SystemVerilog files. SIM_THREADS, when set,
+# caps the threads of one run.
+sim_run = poppy sim $(1) --top $(2) --seed $(3) --status $(4) --status-ended $(5) \
+  $(if $(SIM_THREADS),--threads $(SIM_THREADS))
 
 # Elaboration alone, to tell a build error from a failing test
 sim_elab = poppy elab $(1) --top $(2)
