@@ -157,9 +157,11 @@ their own make targets, outside CI.
    * - Sequencer bench (seq_unit)
      - lnt_chan_seq alone with a bench NCO, on directed records: registers,
        joint mode from the start to COHERENT, fallback and a code loss, B1C
-       pilot lock timeout and carrier loss, a legacy B1I code loss, the
-       ACQUIRE refusals and cancels, a detection waiting for TRACK_EN, a late
-       start, the handoff words against a reference written from the
+       pilot lock timeout and carrier loss, a legacy B1I code loss, no loop
+       request for a record that stops its channel, the ACQUIRE refusals and
+       cancels, a detection waiting for TRACK_EN, the requests withdrawn by
+       clearing TRACK_EN, a late start, the handoff words against a reference
+       written from the
        specification, and random ambiguity windows
    * - Handoff bench (handoff_unit)
      - The handoff arithmetic of lnt_chan_seq against the handoff formulas in
@@ -184,8 +186,11 @@ their own make targets, outside CI.
        loop_unit checks the discriminators against a double-precision
        reference, every committed word bit for bit against the integer loop
        reference in all modes, the sequencer states, commands, events, bit
-       sync and pilot polarity, 24 records through disc and loop within
-       10,000 cycles, mode 5 on the settings of the joint tests from a B1I
+       sync and pilot polarity, subcarrier lock in COHERENT at full B1I
+       power and after a 35 dB drop of B1I power, 24 records through disc
+       and loop within 10,000 cycles, a mode 1 run from a handoff 485.6 Hz
+       off that must repeat bit for bit when the same handoff follows a loss
+       of lock, mode 5 on the settings of the joint tests from a B1I
        replica phase at the edge of the non-coherent subcarrier discriminator
        (COHERENT without a fallback within 140 epochs, three starts), and 50
        pull-in trials at 60 dB-Hz. pullin_unit runs the
@@ -531,6 +536,14 @@ those whose row says make test-long.
        mid-integration, by 1 to 6 for a GO 2 to 6 samples after it and by at
        most 6 otherwise, and the first two dump records of each new run hold
        its staged words
+   * - loss_track_off
+     - 24 channels in PULL_IN of two epochs without code lock, the even ones
+       an epoch ahead, so the last records of 12 channels reach lnt_loop
+       beside the first records of the other 12. All 24 go to REACQ with
+       CODE_LOSS and STALE_DROP reads 0. With four requests queued and 20
+       pending, clearing CTRL.TRACK_EN returns every channel to IDLE with no
+       request, empties the queue, and no request comes back once TRACK_EN
+       and ACQ_EN are set again
    * - host_wait
      - All 24 channels on one context restarted at once while the host makes
        about 18,600 code-SRAM accesses: every access within the 64-cycle
@@ -602,7 +615,8 @@ the place of the mode_sweep test of the earlier plan.
    * - joint_b1i_loss
      - Mode 5 to COHERENT, a 35 dB drop of B1I power long enough to lose the
        subcarrier, FALLBACK and a retry back to COHERENT without code or
-       carrier loss. Fails, a known issue: SC_LOCKED stays set after the drop
+       carrier loss. The test fails unless the B1I prompt power after the
+       drop is at least 20 dB below that before it
    * - zero_doppler_loop
      - Joint mode at 0 Hz apparent B1C Doppler and 50 dB-Hz with 1 ms
        integration, started on the true words with the B1C carrier 0.06 cycle
@@ -693,6 +707,15 @@ The cases of the earlier plan, with the bench or test that now holds each.
    * - loop_words
      - loop_unit
      - NCO words in each mode bit for bit against the integer loop reference
+   * - sc_lock_loss
+     - loop_unit
+     - A mode 5 channel in COHERENT keeps SC_LOCKED in every record at full
+       B1I power at 60 and 50 dB-Hz (N = 1, SHIFT 2) and 40 dB-Hz (N = 2,
+       SHIFT 3), and at 30 dB-Hz (N = 10, SHIFT 4) in make target3, where
+       that row is a known issue with target 3's. After a 35 dB drop of B1I
+       power alone at 60 dB-Hz, SC_LOCKED clears within SEQ_LOSS_COUNT (10)
+       epochs, FALLBACK follows with SC_LOSS and without CODE_LOSS or
+       CARRIER_LOSS, and the retry reaches COHERENT once the power is back
    * - seq_states
      - seq_unit, loop_unit
      - The states, commands, events, fallback, retry and acquisition requests
