@@ -18,7 +18,6 @@ constexpr unsigned kStateFallback = 7;
 constexpr unsigned kStateReacq = 8;
 constexpr unsigned kEventsAll = 0xFF;
 constexpr unsigned kNhPeriod = 20;
-constexpr uint32_t kScThresholdNever = 0x7FFF;
 
 // A strong signal and small handoff errors, so lock is certain and short
 // dwells keep the runs within a simulation
@@ -60,7 +59,7 @@ struct ModeCase {
   unsigned epochs_after_pilot = 0;
   // After COHERENT: subcarrier loss by threshold, with the retries, or by a
   // short loss of B1I power
-  enum class Fallback { kNone, kThreshold, kB1iPower } fallback = Fallback::kNone;
+  enum class Fallback { kNone, kRetries, kB1iPower } fallback = Fallback::kNone;
   uint64_t max_epochs = 200;
   // Handoff errors and the dwells that depend on them
   double doppler_error_hz = kDopplerErrorHz;
@@ -155,21 +154,29 @@ uint32_t raw(LoopHarness &h, uint32_t addr) {
   return value;
 }
 
-// Subcarrier loss by threshold: FALLBACK with SC_LOSS, a retry that times
-// out, a retry that reaches COHERENT again, and no retry beyond RETRY_LIMIT.SC
+// B1I power dropped by 35 dB or back. The retry tests lose the subcarrier this
+// way, because SC_LOCK_THR cannot hold the metric out of lock: the metric
+// saturates at 32767, the largest threshold, when B1I is about as strong as B1C.
+void set_b1i_drop(LoopHarness &h, bool dropped) {
+  const double db = dropped ? -35.0 : 0.0;
+  h.change_satellite(0, [db](lnt::SatelliteParams &s) { s.b1i_to_b1c_db = db; });
+}
+
+// Subcarrier loss: FALLBACK with SC_LOSS, a retry that times out, a retry that
+// reaches COHERENT again, and no retry beyond RETRY_LIMIT.SC
 void run_fallback(LoopHarness &h, Progress &p, const SequencerPlan &plan) {
   const uint32_t loss_count = 10;
   h.write(LNT_SEQ_LOSS_COUNT, loss_count);
   h.write(LNT_SEQ_CH_EVENT(0), kEventsAll);
-  h.write(LNT_SEQ_SC_LOCK_THR, kScThresholdNever);
-  if (!wait_for_state(h, p, kStateFallback, loss_count + 4)) return;
+  set_b1i_drop(h, true);
+  if (!wait_for_state(h, p, kStateFallback, loss_count + 8)) return;
   uint32_t events = raw(h, LNT_SEQ_CH_EVENT(0));
   if (!(events & LNT_SEQ_CH_EVENT_SC_LOSS)) {
     error("SEQ_CH_EVENT 0x%02x after the subcarrier loss in COHERENT, expected SC_LOSS", events);
   }
   h.write(LNT_SEQ_CH_EVENT(0), kEventsAll);
 
-  // First retry, with the threshold still out of reach
+  // First retry, with B1I still lost
   if (!wait_for_state(h, p, kStateScEnable, plan.fallback_dwell + 3)) return;
   const uint32_t retries = (p.value >> LNT_SEQ_CH_STATE_SC_RETRIES_SHIFT) & LNT_SEQ_CH_STATE_SC_RETRIES_MASK;
   if (retries != 1) error("SC_RETRIES %u on the first retry", retries);
@@ -179,16 +186,16 @@ void run_fallback(LoopHarness &h, Progress &p, const SequencerPlan &plan) {
     error("SEQ_CH_EVENT 0x%02x: SC_LOSS from SC_ENABLE, where it is set only in COHERENT", events);
   }
 
-  // Second retry with the threshold restored reaches COHERENT
-  h.write(LNT_SEQ_SC_LOCK_THR, plan.sc_lock_thr);
+  // Second retry with B1I back reaches COHERENT
+  set_b1i_drop(h, false);
   if (!wait_for_state(h, p, kStateScEnable, plan.fallback_dwell + 3)) return;
   if (!wait_for_state(h, p, kStateCoherent, plan.dwell_sc + 2 * plan.ambig_epochs + 6)) return;
   h.wait_samples(3 * kEpochSampleCount);
 
   // No third retry
   h.write(LNT_SEQ_CH_EVENT(0), kEventsAll);
-  h.write(LNT_SEQ_SC_LOCK_THR, kScThresholdNever);
-  if (!wait_for_state(h, p, kStateFallback, loss_count + 4)) return;
+  set_b1i_drop(h, true);
+  if (!wait_for_state(h, p, kStateFallback, loss_count + 8)) return;
   const uint64_t entered = h.last_index();
   while (h.last_index() < entered + (plan.fallback_dwell + 8) * kEpochSampleCount) {
     if (!poll(h, 0, p)) return;
@@ -201,7 +208,7 @@ void run_fallback(LoopHarness &h, Progress &p, const SequencerPlan &plan) {
   const uint32_t final_retries =
       (p.value >> LNT_SEQ_CH_STATE_SC_RETRIES_SHIFT) & LNT_SEQ_CH_STATE_SC_RETRIES_MASK;
   if (final_retries != 2) error("SC_RETRIES %u at the end, expected 2", final_retries);
-  h.write(LNT_SEQ_SC_LOCK_THR, plan.sc_lock_thr);
+  set_b1i_drop(h, false);
 }
 
 double b1i_prompt_db(const lnt::DumpRecord &d) {
@@ -420,12 +427,12 @@ void run_mode(Bench &tb, const ModeCase &mc) {
   // The fallback phases clear the events as they go, so those of the run so
   // far are kept for the checks at the end
   const uint32_t events_before = mc.fallback != ModeCase::Fallback::kNone ? raw(h, LNT_SEQ_CH_EVENT(0)) : 0u;
-  if (done && mc.fallback == ModeCase::Fallback::kThreshold) run_fallback(h, p, plan);
+  if (done && mc.fallback == ModeCase::Fallback::kRetries) run_fallback(h, p, plan);
   if (done && mc.fallback == ModeCase::Fallback::kB1iPower) run_b1i_loss(h, p, plan);
 
   h.wait_samples(kEpochSampleCount / 2);
   h.service();
-  if (done && mc.fallback != ModeCase::Fallback::kThreshold) check_tracking(h);
+  if (done && mc.fallback != ModeCase::Fallback::kRetries) check_tracking(h);
   check_records(h, mc, plan);
 
   // Events of the run, then the interrupt they raised
@@ -544,12 +551,13 @@ LNT_TEST(joint_coherent_ci, 45000000) {
   run_mode(tb, mc);
 }
 
-// Mode 5 to COHERENT, then subcarrier loss by threshold, fallback and the retries
+// Mode 5 to COHERENT, then subcarrier losses by B1I power drops, fallback and the
+// retries up to RETRY_LIMIT.SC
 LNT_TEST(joint_fallback, 130000000) {
   ModeCase mc;
   mc.mode = lnt::kModeJoint;
   mc.max_epochs = kJointMaxEpochs;
-  mc.fallback = ModeCase::Fallback::kThreshold;
+  mc.fallback = ModeCase::Fallback::kRetries;
   run_mode(tb, mc);
 }
 
