@@ -30,6 +30,9 @@ constexpr uint32_t kSmpPeriodPs = 25000;
 void error(const char *format, ...) __attribute__((format(printf, 1, 2)));
 void note(const char *format, ...) __attribute__((format(printf, 1, 2)));
 unsigned error_count();
+// A fault that fails a check on every cycle would otherwise run on to the
+// watchdog, flooding the log, so the test ends at its 30th error
+bool error_limit_reached();
 void fail_now(const char *format, ...) __attribute__((format(printf, 1, 2)));
 
 // The test body runs as a coroutine on its own stack, resumed once a core cycle

@@ -16,7 +16,6 @@ constexpr unsigned kRespOkayCode = 0;
 constexpr unsigned kRespSlverrCode = 2;
 constexpr unsigned kFullStrobe = 0xFF;
 constexpr size_t kEarlyBeatLimit = 4 * kAxiMaxBeats;
-constexpr unsigned kReportLimit = 20;
 
 }  // namespace
 
@@ -53,7 +52,6 @@ uint64_t AxiMemory::outstanding() const {
 
 void AxiMemory::violation(uint64_t cycle, const char *format, ...) {
   ++violations_;
-  if (violations_ > kReportLimit) return;
   char text[512];
   va_list args;
   va_start(args, format);

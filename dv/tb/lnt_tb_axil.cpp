@@ -9,7 +9,7 @@ namespace lnt_tb {
 namespace {
 
 unsigned errors = 0;
-constexpr unsigned kPrintedErrors = 30;
+constexpr unsigned kErrorLimit = 30;
 HostTask *running_task = nullptr;
 
 void print(const char *kind, const char *format, va_list args) {
@@ -24,12 +24,12 @@ void print(const char *kind, const char *format, va_list args) {
 
 void error(const char *format, ...) {
   ++errors;
-  if (errors > kPrintedErrors) return;
+  if (errors > kErrorLimit) return;
   va_list args;
   va_start(args, format);
   print("ERROR", format, args);
   va_end(args);
-  if (errors == kPrintedErrors) std::printf("[lnt_tb] further errors are counted, not printed\n");
+  if (errors == kErrorLimit) std::printf("[lnt_tb] the test ends at this error\n");
 }
 
 void note(const char *format, ...) {
@@ -40,6 +40,8 @@ void note(const char *format, ...) {
 }
 
 unsigned error_count() { return errors; }
+
+bool error_limit_reached() { return errors >= kErrorLimit; }
 
 // Ends the test body at once: the coroutine is left and never resumed
 void fail_now(const char *format, ...) {

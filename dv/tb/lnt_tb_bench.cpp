@@ -105,7 +105,7 @@ bool Bench::core_edge(const CoreInputs &in, CoreOutputs &out) {
   }
   core_rst_driven_ = drive_rst_n;
   out.rst_n = drive_rst_n;
-  return task.finished();
+  return task.finished() || error_limit_reached();
 }
 
 void Bench::core_reset_seen(uint64_t now) {

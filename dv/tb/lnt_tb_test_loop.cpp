@@ -18,7 +18,6 @@ constexpr double kTwoTo32 = 4294967296.0;
 constexpr int64_t kMantissaMax = (int64_t(1) << 23) - 1;
 constexpr int64_t kMantissaMin = -(int64_t(1) << 23);
 constexpr unsigned kCoefShiftMax = 63;
-constexpr unsigned kReportLimit = 12;
 constexpr unsigned kServiceCycles = 2000;
 constexpr size_t kOffsetSamples = 256;
 constexpr unsigned kUnusedEntry = 63;
@@ -102,7 +101,6 @@ Replay::Replay() { model_.set_record_partial_sums(false); }
 
 void Replay::fail(const char *format, ...) {
   ++errors_;
-  if (errors_ > kReportLimit) return;
   char text[1024];
   va_list args;
   va_start(args, format);
