@@ -117,6 +117,8 @@ SystemVerilog side is a thin cycle-level driver with no sequencing of its own.
 The test is chosen with +test=NAME and seeded with +seed=N. All randomness is
 drawn in C++ from that seed. A mismatch raises $error, a test ends with a PASS
 or FAIL line and $finish, and a cycle watchdog ends a hung test with $fatal.
+A test also ends at its 30th error, so that a fault which fails a check on
+every cycle stops in simulated time instead of running on to the watchdog.
 clk_core runs at 400 MHz and clk_smp at exactly a tenth of it on average, with
 a slowly wandering phase. A test can force a run of sample periods, which
 fifo_overflow uses to overflow the sample FIFO. The bench makes no use of the
