@@ -1275,7 +1275,7 @@ ReferenceChannel::ReferenceChannel(const ChannelSetup &setup)
                     setup_.start.code_freq, setup_.config);
   NcoStart start = setup_.start;
   start.mode = setup_.config.mode;
-  nco_.set_phase_registers(Wipe{});
+  nco_.set_phase_registers(setup_.phases);
   nco_.start(start, gen);
   seq_.on_run(c, 2, false);
   generator_.start(nco_, setup_.config.spacing_b1i, setup_.config.spacing_b1c);

@@ -686,6 +686,8 @@ struct ChannelSetup {
   LoopConstants constants;
   DiscSettings disc;
   SeqSettings seq;
+  // Secondary and NH phases written before the start
+  Wipe phases;
   bool float_loop = false;
 };
 
@@ -697,6 +699,7 @@ class ReferenceChannel {
   unsigned epochs() const { return epochs_; }
   int lock_epoch() const { return lock_epoch_; }
   unsigned state() const { return seq_.state(setup_.channel); }
+  unsigned events() const { return seq_.events(setup_.channel); }
   const IntgRecord &last_intg() const { return last_intg_; }
   const DiscRecord &last_disc() const { return last_disc_; }
   CorrelatorGenerator &generator() { return generator_; }
