@@ -19,6 +19,7 @@ constexpr unsigned kStateReacq = 8;
 constexpr unsigned kEventsAll = 0xFF;
 constexpr unsigned kNhPeriod = 20;
 constexpr uint32_t kScThresholdNever = 0x7FFF;
+constexpr double kTwoTo32 = 4294967296.0;
 
 // A strong signal and small handoff errors, so lock is certain and short
 // dwells keep the runs within a simulation
@@ -61,13 +62,20 @@ struct ModeCase {
   // short loss of B1I power
   enum class Fallback { kNone, kThreshold, kB1iPower } fallback = Fallback::kNone;
   uint64_t max_epochs = 200;
-  // Handoff errors and the dwells that depend on them
+  // Handoff errors and the dwells that depend on them. A negative carrier
+  // error leaves both carrier phases of the handoff at 0, anywhere against
+  // the signal.
   double doppler_error_hz = kDopplerErrorHz;
   double code_error_ticks = kCodeErrorTicks;
+  double carrier_error_cycles = -1.0;
   unsigned dwell_pullin = 50;
+  unsigned dwell_pll = 6;
   unsigned dwell_sc = 10;
   unsigned ambig_epochs = 10;
   unsigned coherent_epochs = kCoherentEpochs;
+  // Records the run must give at least
+  unsigned min_dumps = 20;
+  unsigned min_meas = 10;
 };
 
 // Short dwells keep the runs short, except PULL_IN: the 40 Hz second-order
@@ -77,7 +85,7 @@ struct ModeCase {
 SequencerPlan mode_plan(const ModeCase &mc) {
   SequencerPlan plan;
   plan.dwell_pullin = mc.dwell_pullin;
-  plan.dwell_pll = 6;
+  plan.dwell_pll = mc.dwell_pll;
   plan.loss_count = 40;
   plan.pll_lock_thr = 13107;  // 0.4
   plan.lock_filter = 2;
@@ -374,8 +382,18 @@ void run_mode(Bench &tb, const ModeCase &mc) {
   const uint64_t s0 = h.last_index() + 8000;
   lnt::Staging staging = h.handoff(0, mc.mode, s0, mc.doppler_error_hz, mc.code_error_ticks);
   staging.epoch = (staging.epoch + mc.epoch_shift) % lnt::kEpochsPerFrame;
+
+  // Both carriers off the signal by the same phase, so the B1I phase is tied
+  // to the B1C phase as in the signal, up to the subcarrier phase of the code
+  // error
+  if (mc.carrier_error_cycles >= 0.0) {
+    const lnt::Staging exact = h.truth(0, mc.mode, s0);
+    const uint32_t error = uint32_t(std::llround(mc.carrier_error_cycles * kTwoTo32));
+    staging.b1c_phase = exact.b1c_phase + error;
+    staging.b1i_phase = exact.b1i_phase + error;
+  }
   h.start(0, staging);
-  note("mode %u (%s) from %.0f Hz and %.2f tick, staging epoch %u", mc.mode, mode_name(mc.mode),
+  note("mode %u (%s) from %.0f Hz and %.3f tick, staging epoch %u", mc.mode, mode_name(mc.mode),
        mc.doppler_error_hz, mc.code_error_ticks, staging.epoch);
 
   // Final state: PLL lock held, with the pilot confirmed where it is checked
@@ -403,7 +421,8 @@ void run_mode(Bench &tb, const ModeCase &mc) {
       note("EPOCHS %u written at sample %" PRIu64, mc.epochs_after_pilot, h.last_index());
     }
     if (mc.mode == lnt::kModeJoint) {
-      done = p.state == kStateCoherent && epochs_since(h, p.entered) >= mc.coherent_epochs;
+      done = p.state == kStateCoherent && epochs_since(h, p.entered) >= mc.coherent_epochs &&
+             (!want_pilot || pilot);
     } else {
       done = p.state == kStatePllLock && p.locked && epochs_since(h, p.locked_from) >= plan.dwell_pll + 2 &&
              (!want_pilot || pilot) && (!want_bit_sync || nh_valid);
@@ -467,10 +486,10 @@ void run_mode(Bench &tb, const ModeCase &mc) {
   const uint32_t late = h.counter(LNT_CNT_LATE_UPDATE);
   if (late != 0) error("LATE_UPDATE reads %u", late);
   h.finish({});
-  if (h.replay.matched_dumps(0) < 20) {
+  if (h.replay.matched_dumps(0) < mc.min_dumps) {
     error("stimulus: only %" PRIu64 " dump records matched", h.replay.matched_dumps(0));
   }
-  if (h.replay.matched_meas(0) < 10) {
+  if (h.replay.matched_meas(0) < mc.min_meas) {
     error("stimulus: only %" PRIu64 " measurement records matched", h.replay.matched_meas(0));
   }
   if (mc.mode == lnt::kModeB1cDataPilot && h.replay.matched_symbols() == 0) {
@@ -539,6 +558,33 @@ LNT_TEST(joint_coherent_ci, 45000000) {
   mc.ambig_epochs = 5;
   mc.coherent_epochs = 5;
   mc.max_epochs = 90;
+  run_mode(tb, mc);
+}
+
+// Mode 5 from a host start to COHERENT with the combined delay checked against
+// the signal, short enough for make test. The handoff is 2 Hz, 0.005 tick and
+// 0.05 cycle of carrier phase off, with the B1I phase tied to the B1C phase,
+// and every dwell but PULL_IN is the shortest the registers take. The run ends
+// once COHERENT has held 4 epochs and the pilot polarity is confirmed, which
+// takes 10 epochs of PLL lock. The reference channel of the model, on these
+// settings with each handoff error drawn up to twice as large, reached that
+// end in 1,000 of 1,000 random starts, at most 18 epochs after the start
+// (median 15), with COHERENT entered after 6 to 11 epochs and the combined
+// delay within 0.023 T_s of the signal (model test test_joint_start).
+LNT_TEST(joint_coherent_fast, 16000000) {
+  ModeCase mc;
+  mc.mode = lnt::kModeJoint;
+  mc.doppler_error_hz = 2.0;
+  mc.code_error_ticks = 0.005;
+  mc.carrier_error_cycles = 0.05;
+  mc.dwell_pullin = 3;
+  mc.dwell_pll = 1;
+  mc.dwell_sc = 1;
+  mc.ambig_epochs = 1;
+  mc.coherent_epochs = 4;
+  mc.max_epochs = 30;
+  mc.min_dumps = 10;
+  mc.min_meas = 8;
   run_mode(tb, mc);
 }
 
