@@ -8,6 +8,8 @@ SEED ?= 1
 RANDOM_INIT_SEED ?= 5
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 600
+# A top-level run took as long on eight threads as on one, using about 1.7 cores either way
+SIM_THREADS ?= 1
 PYTHON ?= python3 -B
 CXX := g++
 
