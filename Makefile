@@ -57,6 +57,10 @@ $(BUILD)/test/sim/epochs_change_queued.result $(BUILD)/test/sim/restart_in_fligh
 # in 450 s, loop_b1c_lock_ci 5.6 million in 280 to 420 s
 $(BUILD)/test/sim/full_load_ci.result $(BUILD)/test/sim/loop_b1c_lock_ci.result: TEST_TIMEOUT = 900
 
+# The joint run to COHERENT of make test: joint_coherent_fast, about 7 million
+# core cycles
+$(BUILD)/test/sim/joint_coherent_fast.result: TEST_TIMEOUT = 1200
+
 # Unit benches that also link the C++ model
 UNIT_MODEL_TESTS := loop_unit pullin_unit acq_unit target3_unit target4_unit
 
@@ -557,10 +561,11 @@ $(foreach row,$(MUTANT_ROWS),$(eval \
 
 # The longest chain of the mutants (M015 and its test psum_loss, about 11
 # million core cycles each) starts first, and when one call makes both the
-# mutants and the tests, so does the longest run of make test, so that
+# mutants and the tests, so do the two longest runs of make test, so that
 # neither ends the call late.
 MUTANTS_AFTER = $(MUTANT_DIR)/M015.outcome $(BUILD)/test/sim/psum_loss.result \
-  $(if $(filter test,$(MAKECMDGOALS)),$(BUILD)/test/sim/full_load_ci.result)
+  $(if $(filter test,$(MAKECMDGOALS)),$(BUILD)/test/sim/joint_coherent_fast.result \
+  $(BUILD)/test/sim/full_load_ci.result)
 
 mutants: $(MUTANTS_AFTER) $(foreach row,$(MUTANT_ROWS),$(MUTANT_DIR)/$(call mutant_id,$(row)).outcome \
   $(call mutant_result,$(call mutant_test,$(row))))
