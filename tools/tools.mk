@@ -31,6 +31,10 @@ sim_random_init = --two-state=random:$(1) --two-state-module $(2)
 # on line 2.
 sim_clean = test "$$(sed -n 1p $(1))" = "ran 0" && sed -n 2p $(1) | grep -q '^finish '
 
+# A run whose sources the simulator refused to build: its status file then
+# reads "refused" on line 1
+sim_refused = test "$$(sed -n 1p $(1) 2>/dev/null)" = refused
+
 # Synthesis lint: latches, combinational loops, undriven and multiply
 # driven nets are refused. The run record is JSON.
 #   $(call synth_lint,TOP,FILE_LIST,RECORD)
