@@ -367,6 +367,7 @@ $(BUILD)/test/sim/%.result: $(DPI_BUILD)/dpi-lib.ok FORCE
 	    +test=$* +seed=$(SEED) $(if $(filter random_init,$*),$(RANDOM_INIT_ARGS))) \
 	    > $(@:.result=.log) 2>&1 || rc=$$?; \
 	  $(call outcome,$(@:.result=.log)); \
+	  if $(call sim_refused,$(@:.result=.status)); then why="(build error, see $(@:.result=.log))"; fi; \
 	  if [ $$ok = 1 ] && ! { $(call sim_clean,$(@:.result=.status)) && \
 	      $(call tb_passed,$*,$(@:.result=.log)); }; then \
 	    ok=0; why="(no clean finish, see $(@:.result=.log))"; fi; \
@@ -426,6 +427,7 @@ $(BUILD)/test/unit-sim/%_unit.result: $(UNIT_LIB_BUILD)/%_unit/lib.ok
 	    $(call sim_timescale,$(TIMESCALE)),$(call unit_top,$*_unit),$(SEED),$(@:.result=.status),+seed=$(SEED)) \
 	    > $(@:.result=.log) 2>&1 || rc=$$?; \
 	  $(call outcome,$(@:.result=.log)); \
+	  if $(call sim_refused,$(@:.result=.status)); then why="(build error, see $(@:.result=.log))"; fi; \
 	  if [ $$ok = 1 ] && ! { $(call sim_clean,$(@:.result=.status)) && \
 	      $(call tb_passed,$*_unit,$(@:.result=.log)); }; then \
 	    ok=0; why="(no clean finish, see $(@:.result=.log))"; fi; \
@@ -583,7 +585,8 @@ mutants-draw:
 mutants-prove:
 	$(PYTHON) dv/mutants/prove.py --waived --build $(BUILD)/prove
 
-# One test on the simulator, as the mutant runs use it
+# One test on the simulator, as the mutant runs use it, and the elaboration
+# alone, with which the mutant draw checks that a row builds
 
 sim-elab:
 	$(call sim_elab,$(SIM_RTL) $(call sim_timescale,$(TIMESCALE)),$(TB_TOP))

@@ -54,6 +54,8 @@ def run_test(folder, test, timeout, libraries):
         return "pass"
     if "time-out" in line:
         return "time-out"
+    if "build error" in line:
+        return "build error"
     return "fail"
 
 
@@ -64,12 +66,8 @@ def run_mutant(row, test, folder, timeout, libraries):
         return "line gone"
     moved = "" if line == int(row["line"]) else f" (now line {line})"
 
-    elab = ["unit-elab", f"TEST={test}"] if test.endswith("_unit") else ["sim-elab"]
-    code, log = make(folder, elab, BUILD_MARGIN)
-    (folder / "elab.log").write_text(log)
-    if code != 0:
-        return "build error"
-
+    # The test run builds the mutated RTL itself and reports a build error
+    # apart from a failure, so the copy is not elaborated twice
     outcome = run_test(folder, test, timeout, libraries)
     if outcome == "fail":
         return "killed" + moved
