@@ -87,13 +87,19 @@ machine.
      - Record formats and ring behaviour
      - Exists
 
-The model carries six self-tests (test_model, test_track, test_loop_model,
-test_seq_model, test_records and test_acq_model), which make test runs first.
-They check the synthesizer's component powers, the B1I frequency and the noise
-level, compare conversion results with hand-worked values, exercise the DC
-removal, blanking and histogram rules, the correlator path, the loops, the
-sequencer reference, the record formatter with the combined delay, and the
-acquisition model's peak rules, and print their pass and fail counts.
+The model carries seven self-tests (test_model, test_track, test_loop_model,
+test_seq_model, test_records, test_acq_model and test_joint_start), which make
+test runs first. They check the synthesizer's component powers, the B1I
+frequency and the noise level, compare conversion results with hand-worked
+values, exercise the DC removal, blanking and histogram rules, the correlator
+path, the loops, the sequencer reference, the record formatter with the
+combined delay, and the acquisition model's peak rules, and print their pass
+and fail counts. test_joint_start runs the reference channel in mode 5 from
+1,000 random starts on the settings of joint_coherent_fast, with each handoff
+error up to twice the test's, and requires every start to reach the test's
+end within its 30 epochs with the combined delay within T_s/4 of the signal.
+The reference channel has no pilot check, so the study times the pilot
+confirmation from the lock declaration, as the specification gives it.
 
 
 Testbench
@@ -593,10 +599,17 @@ the place of the mode_sweep test of the earlier plan.
        SEQ_DWELL_SC + SEQ_LOSS_COUNT epochs. The run is bounded at 150 epochs
    * - joint_coherent_ci
      - The same from 10 Hz and 0.02 tick with a 20-epoch pull-in, SEQ_DWELL_SC
-       and SEQ_AMBIG_EPOCHS of 5 and 5 epochs in COHERENT, so that it runs in
-       make test. Passes: COHERENT 60 epochs after the start, 6 records in
-       COHERENT with the combined delay within 0.037 T_s of the signal,
-       26.5 million core cycles
+       and SEQ_AMBIG_EPOCHS of 5 and 5 epochs in COHERENT. Passes: COHERENT
+       60 epochs after the start, 6 records in COHERENT with the combined
+       delay within 0.037 T_s of the signal, 26.5 million core cycles, in
+       make test-long
+   * - joint_coherent_fast
+     - The same in make test, from 2 Hz, 0.005 tick and both carrier phases
+       0.05 cycle off with the B1I phase tied to the B1C phase, a 3-epoch
+       pull-in and SEQ_DWELL_PLL, SEQ_DWELL_SC and SEQ_AMBIG_EPOCHS of 1. It
+       ends once COHERENT has held 4 epochs with the pilot polarity confirmed,
+       bounded at 30 epochs, and needs at least 10 dump and 8 measurement
+       records. Not run to its end yet
    * - joint_fallback
      - Mode 5 to COHERENT, then subcarrier loss by threshold, FALLBACK with
        SC_LOSS, a retry that times out, a retry back to COHERENT and no retry

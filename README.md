@@ -82,14 +82,16 @@ not decided yet (see the known issues).
 
 Every target runs on all cores (`JOBS`, by default `nproc`) unless `-j` is
 given, and one call runs the jobs of all its goals in one graph, in goal order,
-so the mutant rows start early beside the tests.
+so the mutant rows start early beside the tests. Each simulator run takes one
+thread (`SIM_THREADS`, by default 1), because more threads did not make a
+top-level run faster.
 
 | target | what it does |
 |---|---|
 | `lint` | Verilator `-Wall` and slang on the synthesizable build (flop and macro views of the RAMs) and on the simulation build |
 | `test` | the C++ model self-tests, every test in `dv/tb/tests.txt` and every unit testbench, with assertions on, on fixed seeds. Tests and benches run in both simulators, except those marked `one` in the list and `acq_unit`, which run in one simulator only, because each takes Verilator several minutes |
 | `elab` | synthesis lint of `lnt_top`: no latch, combinational loop, undriven or multiply driven net |
-| `mutants` | each row of `dv/mutants/mutants.tsv` applied to a copy of the RTL and run in the simulator against its test. A row counts only if that test passed on the unchanged RTL in the same call |
+| `mutants` | each row of `dv/mutants/mutants.tsv` applied to a copy of the RTL and run in the simulator against its test. A row counts only if that test passed on the unchanged RTL in the same call. A build error and a time-out are reported apart and are no kill |
 | `test-full` | every test and bench of `test`, each in both simulators |
 | `test-long` | the tests marked `long` in `dv/tb/tests.txt`, in the simulator: the closed-loop runs to lock and the top-level acquisition runs, tens of millions of core cycles each, outside CI |
 | `test-long-full` | the same in both simulators (Verilator takes about two and a half times as long) |
@@ -116,10 +118,12 @@ lnt_dump, lnt_disc, lnt_loop or lnt_chan_seq.
 
 | result | make target |
 |---|---|
-| 6 model self-tests, 44 top-level tests (32 of them in the simulator only) and 7 unit testbenches (acq_unit in Verilator only): in the clean-clone CI run, which also held joint_coherent_ci, 73 passed, 2 known (pullin_unit in both simulators) and 1 failed (joint_coherent_ci on its 600 s time-out, now in make test-long) | `make test` |
+| 7 model self-tests, 46 top-level tests (34 of them in the simulator only) and 7 unit testbenches (acq_unit in Verilator only). The clean-clone CI run of an earlier tree (6 model self-tests and 44 tests, joint_coherent_ci among them) gave 73 passed, 2 known (pullin_unit in both simulators) and 1 failed (joint_coherent_ci on its 600 s time-out, now in make test-long). make test was not run whole on this tree | `make test` |
 | targets 1 and 2: full_load runs 24 joint-mode channels in closed loop, beside a 201-bin B1C search, with the AXI4 write channels stalled for random spans of 1 to 800 cycles. The channels start up to 5 Hz and 0.05 tick off, are all in a subcarrier state (SC_ENABLE or later) before the measured 20.25 ms window and all in COHERENT by its end. Every loss and overflow counter reads 0, and 648 dump, 624 measurement and 24 B1I symbol records match the model bit for bit. The record FIFO peaked at 236 of its 1,024 words (DMA_FIFO_PEAK), which is the peak of this stimulus, not of the worst burst of review case R20. About 11 million core cycles, passed in the simulator | `make full-load` |
 | the same at CI length: full_load_ci measures a 2.25 ms window with all 24 channels in SC_ENABLE or AMBIGUITY (none yet in COHERENT), every counter 0 and every record bit-exact; recfifo_peak checks the peak register (492 words with both write channels held, held through the drain, 0 after a write on an empty FIFO) | `make test` |
 | joint mode from a host start to COHERENT with the combined delay checked against the signal: joint_coherent_ci (10 Hz and 0.02 tick, 20-epoch pull-in) reaches COHERENT 60 epochs after the start, with 6 records within 0.037 T_s of the signal's code delay (26.5 million core cycles, passed in the simulator on the RTL of the previous landing) | `make test-long` |
+| the same in CI length: joint_coherent_fast (2 Hz, 0.005 tick and both carrier phases 0.05 cycle off with the B1I phase tied to the B1C phase, a 3-epoch pull-in and SEQ_DWELL_PLL, SEQ_DWELL_SC and SEQ_AMBIG_EPOCHS of 1) runs until COHERENT has held 4 epochs with the pilot polarity confirmed, which the figures below put at about 16 epochs or 7 million core cycles. Not run to its end: the one run made got no further than PULL_IN in the time, on a machine busy with the long tests | `make test` |
+| the settings of joint_coherent_fast on the reference channel of the model, each handoff error drawn up to twice the test's: 1,000 of 1,000 random starts enter COHERENT 6 to 11 epochs after the start and reach the test's end at most 18 epochs after it (median 15, the test allows 30), with the combined delay within 0.023 T_s of the signal | `make test` (model test test_joint_start) |
 | one B1C pilot channel to PLL lock with every record bit-exact: loop_b1c_lock_ci from 3 Hz off, lock held 12.9 epochs after the start | `make test` |
 | the joint tests at their start sample: the B1I replica phase at SC_ENABLE follows the start sample (about 0.36 cycle a sample), and from the edge of the non-coherent subcarrier discriminator the 10 Hz subcarrier branch of the tests' LOCK profile could not hold SC_LOCKED in time. The joint tests now use a 25 Hz branch, and loop_unit runs mode 5 on their settings from B1I replica offsets of +0.23, -0.23 and +0.25 cycle, each reaching COHERENT without a fallback within 140 epochs (with the 10 Hz branch the +0.23 start falls back) | `make test` (loop_unit) |
 | a mode 1 run after a loss of lock repeats a first run from the same handoff (485.6 Hz and 0.015 tick off) bit for bit, with lock at epoch 190 in both | `make test` (loop_unit) |
@@ -140,10 +144,10 @@ lnt_dump, lnt_disc, lnt_loop or lnt_chan_seq.
 | the synthesized lnt_top from unknown state: every control output known out of reset, and the AXI4-Lite test passes (30 s), on the netlist of the RTL before this landing | `make gate-sim` |
 | full-size synthesis at the ASAP7 slow corner, on the RTL before this landing: 874,540 cells (215,887 registers, 38 fakeram7_2048x39, 65 fakeregfile_128x64), 273,884 um2 (standard cells 128,550 um2); clk_core misses 400 MHz by 56 ps at ideal clocks (64 failing endpoints: the CORDIC iteration adders, the acquisition alignment remainder, the dump FLL products); clk_smp meets with 2,306 ps to spare; the netlist is built for 2,300 ps and timed against the 2,500 ps SDC. In a later run with the alignment remainder added in three slices (landed) and changes to lnt_disc and lnt_dump that did not land, every endpoint of the alignment had over 441 ps of slack | `make synth` |
 | synthesis lint of `lnt_top`: 0 errors, 0 warnings | `make elab` |
-| 36 mutant rows, three for every unit, all in CI: in the clean-clone CI run 33 killed and all 36 counted; M020 and M031 proved equivalent with the Yosys equivalence passes, M010 waived as equivalent by inspection (its proof ran out of time) | `make mutants`, `make mutants-prove` |
+| 36 mutant rows, three for every unit, all in CI: in the clean-clone CI run 33 killed and all 36 counted; M020 and M031 proved equivalent with the Yosys equivalence passes, M010 waived as equivalent by inspection (its proof ran out of time). In a later CI run M036 (the burst cut of lnt_dma_plan) ended on its 300 s wall-clock limit, because its 16-beat bursts failed the AXI4 memory model's check and lnt_dma's assertions on every cycle while dma_resp_err ran on. A top-level test now ends at its 30th error, and the row, run alone, is killed at core cycle 280,906 of dma_resp_err | `make mutants`, `make mutants-prove` |
 | lint clean on both RAM views, every waiver with a reason | `make lint` |
 | the macro view of the RAM wrappers matches the flop model on random traffic in both simulators | `make ram-views` |
-| CI: a clean-clone run of `.ci/run` on 8 cores, of this tree with joint_coherent_ci still in make test, took 34 minutes (2,065 s): lint, elaboration and the formal start-write proof (73 s) passed, the mutants 36 of 36, and make test failed only on joint_coherent_ci's 600 s time-out, which moved it to make test-long. The run was not repeated without it, so the time of this tree's CI is not measured; the last mutant row (M015 on psum_loss) started 18 minutes in and ended the run, and now starts first. Its time on a 2-core machine was not measured | `.ci/run` |
+| CI: a clean-clone run of `.ci/run` on 8 cores, of an earlier tree with joint_coherent_ci still in make test, took 34 minutes (2,065 s): lint, elaboration and the formal start-write proof (73 s) passed, the mutants 36 of 36, and make test failed only on joint_coherent_ci's 600 s time-out, which moved it to make test-long. A later run without it took 1,654 s and failed only on M036's time-out. Neither was repeated on this tree, and no run was made on a 2-core machine | `.ci/run` |
 
 ## Known issues
 
@@ -165,8 +169,8 @@ lnt_dump, lnt_disc, lnt_loop or lnt_chan_seq.
 | The synthesis, layout and netlist figures are of the RTL before this landing | the landing changes lnt_regs, lnt_code_mem, lnt_dma and lnt_acq_align; the layouts took about 20 minutes and the full synthesis several, and were not rerun |
 | Synthesis slack varies by about 100 ps between runs of changed logic | two runs of one tree gave the same netlist, but a path untouched by a change moved from 326 to -73 ps between runs with changes elsewhere |
 | psum_loss reaches the partial-sum loss path only by holding lnt_dump's outputs from the testbench | the dump queue drops integrations rather than hold lnt_dump back, and the record path drops records rather than hold the queue, so no port stall reaches the FIFOs |
-| CI took 34 minutes on 8 cores with joint_coherent_ci in it, over the 30-minute limit; without it the time is not measured, and its time on 2 cores is not measured either | the top-level simulator runs and the 36 mutant rows are most of its work; the longest single chain is M015 on psum_loss (about 11 million core cycles twice) |
-| joint_coherent_ci is not in CI | it needs over half an hour beside the other CI jobs on 8 cores (8.1 of its 26.5 million cycles in 600 s), past the 30-minute limit; a joint run short enough for CI is not written yet |
+| The time of this tree's CI is not measured, on 8 cores or on 2 | the machine was busy with the long tests, so only single jobs were timed, in user plus system CPU: dma_resp_err 179 s for 2.86 million core cycles (about 12 s of it the build), the M036 row 42 s, the model test test_joint_start 11 s. The earlier run of 1,654 s on 8 cores bounds that tree's work at 3.7 CPU-hours. This tree adds joint_coherent_fast (about 7 million core cycles, 12 to 15 minutes of CPU at the rate joint_coherent_ci ran in CI) and saves M036's 300 s time-out and one elaboration in each of the 36 mutant rows. We estimate 2.5 to 3.5 CPU-hours, which is 75 to 105 minutes on 2 cores against the aim of 100. The largest single cost is M015 with psum_loss, two runs of about 11 million core cycles with 24 channels |
+| joint_coherent_ci is not in CI | it takes 26.5 million core cycles, over 20 minutes alone; joint_coherent_fast runs the same path in make test from a smaller handoff error |
 | Only the measurement and acquisition windows use the register-slave cell | the other windows belong to units on the loop path or have a different response (the code memory's held write, the NCO's staging), and were left for a landing with the long tests |
 | Detection at 35 dB-Hz from one 4 ms snapshot is not reliable, so acq_unit asserts detection at 45 dB-Hz and checks 35 dB-Hz bit for bit only; a LOOP_F_TICK change during a search and a cancel in the last cycles of a replay are not covered | the peak and the second peak are about equal at 35 dB-Hz in the model |
 | The acquisition replica advances at most one hypothesis per group, so LOOP_F_TICK must stay below 429,496,730 (about twice the nominal rate) | the specified replay formula allows more |
