@@ -8,6 +8,8 @@ SEED ?= 1
 RANDOM_INIT_SEED ?= 5
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 600
+# A top-level run took as long on eight threads as on one, using about 1.7 cores either way
+SIM_THREADS ?= 1
 PYTHON ?= python3 -B
 CXX := g++
 
@@ -54,6 +56,10 @@ $(BUILD)/test/sim/epochs_change_queued.result $(BUILD)/test/sim/restart_in_fligh
 # in the simulator on a loaded machine: full_load_ci 2.9 million core cycles
 # in 450 s, loop_b1c_lock_ci 5.6 million in 280 to 420 s
 $(BUILD)/test/sim/full_load_ci.result $(BUILD)/test/sim/loop_b1c_lock_ci.result: TEST_TIMEOUT = 900
+
+# The joint run to COHERENT of make test: joint_coherent_fast, about 7 million
+# core cycles
+$(BUILD)/test/sim/joint_coherent_fast.result: TEST_TIMEOUT = 1200
 
 # Unit benches that also link the C++ model
 UNIT_MODEL_TESTS := loop_unit pullin_unit acq_unit target3_unit target4_unit
@@ -361,6 +367,7 @@ $(BUILD)/test/sim/%.result: $(DPI_BUILD)/dpi-lib.ok FORCE
 	    +test=$* +seed=$(SEED) $(if $(filter random_init,$*),$(RANDOM_INIT_ARGS))) \
 	    > $(@:.result=.log) 2>&1 || rc=$$?; \
 	  $(call outcome,$(@:.result=.log)); \
+	  if $(call sim_refused,$(@:.result=.status)); then why="(build error, see $(@:.result=.log))"; fi; \
 	  if [ $$ok = 1 ] && ! { $(call sim_clean,$(@:.result=.status)) && \
 	      $(call tb_passed,$*,$(@:.result=.log)); }; then \
 	    ok=0; why="(no clean finish, see $(@:.result=.log))"; fi; \
@@ -420,6 +427,7 @@ $(BUILD)/test/unit-sim/%_unit.result: $(UNIT_LIB_BUILD)/%_unit/lib.ok
 	    $(call sim_timescale,$(TIMESCALE)),$(call unit_top,$*_unit),$(SEED),$(@:.result=.status),+seed=$(SEED)) \
 	    > $(@:.result=.log) 2>&1 || rc=$$?; \
 	  $(call outcome,$(@:.result=.log)); \
+	  if $(call sim_refused,$(@:.result=.status)); then why="(build error, see $(@:.result=.log))"; fi; \
 	  if [ $$ok = 1 ] && ! { $(call sim_clean,$(@:.result=.status)) && \
 	      $(call tb_passed,$*_unit,$(@:.result=.log)); }; then \
 	    ok=0; why="(no clean finish, see $(@:.result=.log))"; fi; \
@@ -555,10 +563,11 @@ $(foreach row,$(MUTANT_ROWS),$(eval \
 
 # The longest chain of the mutants (M015 and its test psum_loss, about 11
 # million core cycles each) starts first, and when one call makes both the
-# mutants and the tests, so does the longest run of make test, so that
+# mutants and the tests, so do the two longest runs of make test, so that
 # neither ends the call late.
 MUTANTS_AFTER = $(MUTANT_DIR)/M015.outcome $(BUILD)/test/sim/psum_loss.result \
-  $(if $(filter test,$(MAKECMDGOALS)),$(BUILD)/test/sim/full_load_ci.result)
+  $(if $(filter test,$(MAKECMDGOALS)),$(BUILD)/test/sim/joint_coherent_fast.result \
+  $(BUILD)/test/sim/full_load_ci.result)
 
 mutants: $(MUTANTS_AFTER) $(foreach row,$(MUTANT_ROWS),$(MUTANT_DIR)/$(call mutant_id,$(row)).outcome \
   $(call mutant_result,$(call mutant_test,$(row))))
@@ -576,7 +585,8 @@ mutants-draw:
 mutants-prove:
 	$(PYTHON) dv/mutants/prove.py --waived --build $(BUILD)/prove
 
-# One test on the simulator, as the mutant runs use it
+# One test on the simulator, as the mutant runs use it, and the elaboration
+# alone, with which the mutant draw checks that a row builds
 
 sim-elab:
 	$(call sim_elab,$(SIM_RTL) $(call sim_timescale,$(TIMESCALE)),$(TB_TOP))
