@@ -254,4 +254,116 @@ module lnt_nco_once_formal
       .wb_slot(wb_slot)
   );
 
+`ifndef LNT_ONCE_NO_DELIVERY
+  // Strengthening invariants of the delivery proof. Each one holds in every
+  // state after the first reset, so the induction step starts only from
+  // states that a run can reach. They read the state of the units by name.
+  localparam int unsigned CYCLE_W = $clog2(ROUND_CYCLES);
+  localparam logic [CYCLE_W-1:0] CYCLE_LAST = CYCLE_W'(ROUND_CYCLES - 1);
+  localparam logic [CYCLE_W-1:0] CYCLE_READS = CYCLE_W'(NUM_SLOTS);
+
+  logic in_round;
+  logic [CYCLE_W-1:0] cycle;
+  logic schedule_ok;
+  logic [NUM_ENGINES-1:0] pipe_ok;
+  logic [NUM_CHANNELS-1:0] count_ok;
+  logic [NUM_CHANNELS-1:0] expect_ok;
+  logic [NUM_CHANNELS-1:0] run_ok;
+  logic [NUM_CHANNELS-1:0] read_ok;
+
+  assign in_round = u_sched.in_round_q;
+  assign cycle = u_sched.cycle_q;
+
+  // Round counter
+  assign schedule_ok = (cycle <= CYCLE_LAST) && (u_sched.live_q == u_once_chk.live_q) &&
+      (!in_round || u_once_chk.round_seen_q);
+
+  // Each lane reads slot s in cycle s, holds it in stage 1 in cycle s+1 and
+  // sends its record in cycle s+2
+  for (genvar e = 0; e < NUM_ENGINES; e++) begin : g_pipe_inv
+    logic s1_expected;
+    logic record_expected;
+
+    assign s1_expected = in_round && (cycle >= CYCLE_W'(1)) && (cycle <= CYCLE_READS);
+    assign record_expected = in_round && (cycle >= CYCLE_W'(2)) && (cycle <= CYCLE_LAST);
+    assign pipe_ok[e] = (g_lane[e].u_lane.s1_valid_q == s1_expected) &&
+        (!s1_expected || (CYCLE_W'(g_lane[e].u_lane.s1_slot_q) == cycle - CYCLE_W'(1))) &&
+        (slot_valid[e] == record_expected) &&
+        (!record_expected || (CYCLE_W'(slot_record[e].slot) == cycle - CYCLE_W'(2)));
+  end
+
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel_inv
+    localparam int unsigned ENGINE = c / NUM_SLOTS;
+    localparam logic [SLOT_W-1:0] SLOT = SLOT_W'(c % NUM_SLOTS);
+
+    logic to_read;
+    logic in_s1;
+    logic done;
+    logic begun;
+    logic gen_held;
+    logic s1_live;
+    run_e run;
+
+    assign to_read = in_round && (cycle <= CYCLE_W'(SLOT));
+    assign in_s1 = g_lane[ENGINE].u_lane.s1_valid_q && (g_lane[ENGINE].u_lane.s1_slot_q == SLOT);
+    assign done = !in_round || (cycle >= CYCLE_W'(SLOT) + CYCLE_W'(3));
+    assign begun = u_once_chk.begun_q[c] && (u_once_chk.begun_gen_q[c] == gen[c]);
+    assign gen_held = gen[c] == u_once_chk.gen_q[c];
+    assign s1_live = in_s1 && (g_lane[ENGINE].u_lane.s1_gen_q == gen[c]);
+    assign run = run_state[c];
+
+    // A round holds at most one record of the channel, and only once the
+    // record has left the lane
+    assign count_ok[c] = (u_once_chk.records_q[c] <= 2'd1) &&
+        ((u_once_chk.records_q[c] == 2'd0) || done);
+
+    // An expected channel is alive up to its read, alive in stage 1, active
+    // in its record and counted after it
+    assign expect_ok[c] = !u_once_chk.expected_q[c] || (u_once_chk.round_seen_q &&
+        (!to_read || running[c] || (armed[c] && (start_index[c] == round_index))) &&
+        (!in_s1 || (s1_live && (g_lane[ENGINE].u_lane.s1_running_q ||
+                                g_lane[ENGINE].u_lane.s1_start_q))) &&
+        (!(slot_valid[ENGINE] && (slot_record[ENGINE].slot == SLOT)) ||
+         slot_record[ENGINE].active) &&
+        (!done || (u_once_chk.records_q[c] == 2'd1)));
+
+    // A running channel has met its start sample in its generation, and a
+    // channel on its way to the start has not. The begun mark holds the
+    // generation of the cycle before.
+    assign run_ok[c] = (!u_once_chk.begun_q[c] ||
+                        (u_once_chk.begun_gen_q[c] == u_once_chk.gen_q[c])) &&
+        ((run != RUN_RUNNING) || (begun && gen_held)) &&
+        (!((run == RUN_REQUEST) || (run == RUN_ARMED)) || (gen_held && !begun)) &&
+        ((run != RUN_QUEUED) || !begun);
+
+    // A live read in stage 1 still sees the state it was read with
+    assign read_ok[c] = !s1_live ||
+        ((!g_lane[ENGINE].u_lane.s1_running_q || (running[c] && begun && gen_held)) &&
+         (!g_lane[ENGINE].u_lane.s1_start_q ||
+          (armed[c] && (start_index[c] == round_index) && gen_held && !begun)));
+  end
+
+  always_comb begin
+    if (!init_q) begin
+      assert (schedule_ok);
+      assert (pipe_ok == '1);
+      assert (count_ok == '1);
+      assert (expect_ok == '1);
+      assert (run_ok == '1);
+      assert (read_ok == '1);
+    end
+  end
+
+  // The model checks the checker's clocked assertions a cycle late, from a
+  // register. We assert the same three conditions in their own cycle as well,
+  // so that one step of induction can assume them.
+  always_comb begin
+    if (!init_q && rst_n && u_once_chk.live_q) begin
+      assert (u_once_chk.once_ok == '1);
+      assert (u_once_chk.start_ok == '1);
+      assert (u_once_chk.record_ok == '1);
+    end
+  end
+`endif
+
 endmodule
