@@ -806,8 +806,8 @@ Invariants and corner cases
      - Formal proof of the slot scheduler, the same property as SVA in the
        lnt_nco checker, and bit-exact dumps in corr_all_modes and full_load.
        At the sample path, smp_drift checks in-order delivery of every sample
-     - SVA, smp_drift, corr_all_modes and full_load exist. The proof is not
-       run
+     - SVA, smp_drift, corr_all_modes and full_load exist. The proof passes
+       (make formal)
    * - NCO phases never jump outside a dump boundary
      - SVA in the lnt_nco checker (each phase advances by its frequency word
        except at the slot's dump sample), slew, and the latched phases of
@@ -899,11 +899,13 @@ the start module and the three NCO lanes at full size, because the package
 fixes the numbers of engines and slots (dv/formal/README.rst). The start-write
 properties (a start write is never overwritten by the old generation's
 write-back and never shares the port with one) are proved without a depth
-bound in about a minute, and CI runs that proof. The delivery properties (one
-record per channel per sample, the start sample, the record generation) are
-not decided: a 38-minute proof run did not end, and a bounded check passed to
-depth 24 cycles. Each property is also written as concurrent SVA in the
-lnt_nco_once checker and runs in every simulation.
+bound by PDR. The delivery properties (one record per channel per sample, the
+start sample, the record generation) are proved without a depth bound by
+k-induction. They are not inductive alone, so the harness adds six invariants
+of the schedule, the lane pipelines, the checker's counts and the run states,
+each asserted as well, and one step of induction then closes. CI runs both
+proofs. Each property is also written as concurrent SVA in the lnt_nco_once
+checker and runs in every simulation.
 
 Further candidates, in the same way, are the shadow pending flag (an update is
 neither lost nor applied twice when a set meets a clear), the code SRAM port
@@ -990,7 +992,7 @@ Runs
      - Outside CI; run over part of make test, fails on unhit cover points
    * - formal
      - The SymbiYosys proofs
-     - CI for the start-write proof; the delivery proof is undecided
+     - CI, now, for both proofs
    * - pnr
      - Synthesis, place and route at both corners, equivalence of each routed
        netlist to its RTL, one top-level test on the synthesized netlist, and a

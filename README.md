@@ -73,12 +73,11 @@ system memory.
 The test command, which CI runs through `.ci/run`:
 
 ```
-make -k mutants test lint elab formal FORMAL_PROOFS=nco_once:writes
+make -k mutants test lint elab formal FORMAL_PROOFS="nco_once:writes nco_once:delivery"
 ```
 
-The formal goal there runs only the proof of the start write (decided in
-about a minute). `make formal` alone also runs the delivery proof, which is
-not decided yet (see the known issues).
+The formal goal there runs both proofs of the slot scheduler, the start write
+and the delivery, which `make formal` also runs by default.
 
 Every target runs on all cores (`JOBS`, by default `nproc`) unless `-j` is
 given, and one call runs the jobs of all its goals in one graph, in goal order,
@@ -135,7 +134,7 @@ lnt_dump, lnt_disc, lnt_loop or lnt_chan_seq.
 | acquisition at the top level: host searches bit-exact to the model with the refusal counters, ACQ_DONE and the interrupt (acq_host); a B1C search beside 24 joint-mode channels with every loss and overflow counter at zero (acq_load); one B1I bin of 8 passes takes 256,118 cycles and one B1C bin of 80 passes 2,560,408 (acq_time); search, handoff and PLL lock for one B1I and one B1C channel started by ACQUIRE (acq_acquire_lock) | `make test` (acq_host, acq_load), `make test-long` (acq_time, acq_acquire_lock) |
 | boundary: every register of the unit windows against the specification's tables (regs_map), every interrupt source raised by its own event (irq_sources), every record kind in rings that wrap and split (dma_rings), both resets alone with channels tracking and an access in the release cycle and the first cycle after it (reset_smp_tracking, reset_core_tracking), the worst host code-SRAM access 24 cycles against the 64-cycle limit with all 24 channels restarting (host_wait) | `make test` |
 | line and branch coverage per unit, over the seven unit benches and 19 of the 39 top-level tests of make test (the other 20 did not run for lack of time): every unit at 95.5% to 100% of lines and 95.3% to 100% of branches with the excluded points left out, and 74.0% (lnt_disc) to 100% raw; every unhit point has its reason in `dv/cov/exclusions.txt`. 95 of 147 cover points hit, 46 of them unhit without a reason, so the target fails | `make coverage` |
-| the slot scheduler's start write: a start write is never overwritten by the old generation's write-back and never shares the port with one, proved without a depth bound (about a minute). The delivery properties (once per channel per sample, the start sample, the record generation) are not decided: a 38-minute proof run did not end, and a bounded check passed to depth 24 cycles | `make formal` |
+| the slot scheduler's start write: a start write is never overwritten by the old generation's write-back and never shares the port with one, proved without a depth bound by PDR (57 s of processor time). The delivery properties (once per channel per sample, the start sample, the record generation) are proved without a depth bound by k-induction with six strengthening invariants, each asserted as well (19 s of processor time). On this machine under a load of about 25 on 8 cores the two took 919 s and 391 s of wall time | `make formal` |
 | layout of five units at 400 MHz and 40 MHz with min and max delays on every port: every net routed, 0 DRC violations, no negative setup or hold slack at WC or BC, each routed netlist proved equivalent to its RTL. Worst clk_core slack setup WC 27.2 ps (lnt_meas), hold BC 4.6 ps (lnt_dma); 2 to 4.5 minutes a layout on 2 cores. Run on the RTL before this landing's changes to lnt_regs, lnt_code_mem, lnt_dma and lnt_acq_align | `make pnr` |
 | the synthesized lnt_top from unknown state: every control output known out of reset, and the AXI4-Lite test passes (30 s), on the netlist of the RTL before this landing | `make gate-sim` |
 | full-size synthesis at the ASAP7 slow corner, on the RTL before this landing: 874,540 cells (215,887 registers, 38 fakeram7_2048x39, 65 fakeregfile_128x64), 273,884 um2 (standard cells 128,550 um2); clk_core misses 400 MHz by 56 ps at ideal clocks (64 failing endpoints: the CORDIC iteration adders, the acquisition alignment remainder, the dump FLL products); clk_smp meets with 2,306 ps to spare; the netlist is built for 2,300 ps and timed against the 2,500 ps SDC. In a later run with the alignment remainder added in three slices (landed) and changes to lnt_disc and lnt_dump that did not land, every endpoint of the alignment had over 441 ps of slack | `make synth` |
@@ -157,7 +156,6 @@ lnt_dump, lnt_disc, lnt_loop or lnt_chan_seq.
 | acq_reacq and acq_reacq_all are not shown passing | a pull-in of 70 epochs was too short for a mode 1 handoff about 485 Hz off, for a first run as much as for a run after a loss, so the test now pulls in for 140 epochs; neither has run to its end since. In the last partial run of acq_reacq the reacquisition was handed off 504.1 Hz from the truth, past the 500 Hz bound its handoff check applies, which the confirmation search should keep near 250 Hz; not traced |
 | late_update fails: with lnt_dump's integration output held over two dumps of two closed-loop pilot channels, LATE_UPDATE counts 2 as expected, but the one-record-per-channel assertions of lnt_disc and lnt_chan_seq fail when a channel's two queued integrations follow each other, and one channel ends 60 Hz off | the dump queue allows 32 integrations, and a late update needs a backlog, but lnt_disc and lnt_chan_seq assume one integration of a channel in flight; the specification does not state that limit. Not fixed |
 | The long tests of `make test-long` were not run on this tree | a run on a tree with this landing's changes and the unlanded lnt_disc, lnt_dump and lnt_chan_seq changes did not finish in the time (the simulator ran at under 6,000 cycles a second beside the other work); acq_time passed in it and psum_loss failed on the symbol-queue reserve named above |
-| The delivery proof of the slot scheduler is not decided, so `make formal` fails; CI runs the decided proof of the start write only | a 38-minute proof run did not end; the bounded check passed to depth 24. There is no parameter for a smaller scheduler |
 | `make coverage` fails: 46 of 147 cover points are unhit without a reason, and the coverage run covered only 19 of the 39 top-level tests of make test | the run did not finish in the time; the reasons in `dv/cov/exclusions.txt` speak of that set |
 | M010 stays waived as equivalent by inspection | its proof with a harness of its own ran out of its 900 s |
 | The loop bandwidths at the ends of their ranges (PLL 1 and 40 Hz, DLL 0.05 and 5 Hz, FLL 1 and 20 Hz at N = 1 and 20), joint mode at plus or minus 49.9 kHz, and CHIP_UNDERRUN at the top level are not tested | not reached; the refill of the prefetch buffers has the SRAM port first, so no event at the ports causes an underrun |
