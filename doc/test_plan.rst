@@ -933,13 +933,16 @@ is gone, and later draws only add rows.
 
 A mutant is killed when its test fails with an $error, a failed assertion or
 the watchdog. A build error or a time-out is reported and is not a kill. A
-survivor gets a new test or is proved equivalent to the unchanged RTL with the
-Yosys equivalence passes (make mutants-prove), and at most two others may be
-waived, each with its reason.
+survivor gets a new test or is proved equivalent to the unchanged RTL, with the
+Yosys equivalence passes or in a proof harness of its own (make
+mutants-prove), and at most two others may be waived, each with its reason.
 
 The 36 rows are drawn for every unit, and every unit's share runs in CI.
-M020 and M031 are proved equivalent and M010 is waived by inspection, because
-its proof ran out of time.
+M020 and M031 are proved equivalent by the Yosys equivalence passes. M010
+changes only the reset value of the start indices, and is proved equivalent in
+its readers' view by k-induction in a harness of its own
+(dv/mutants/proofs/M010.sv), whose invariants say that the two copies hold the
+same state except for the start index of a stopped channel.
 
 
 Runs

@@ -15,6 +15,9 @@ import mutant_tree as tree
 SIMPLE_SEQ = 2
 INDUCTION_DEPTH = 4
 MAX_ROUNDS = 8
+# A harness of dv/mutants/proofs asserts its own invariants beside the
+# readers' view, so one step of induction closes it.
+HARNESS_DEPTH = 1
 HARNESS_DIR = tree.ROOT / "dv" / "mutants" / "proofs"
 
 EQUIV_MODEL = f"""\
@@ -159,15 +162,18 @@ def run_sby(folder, timeout):
     return winner
 
 
-def harness_sby(row, files, top):
+def harness_sby(files, top, timeout):
+    """k-induction of a harness, which states the invariants it needs."""
     reads = " ".join(files)
     listed = "".join(f"{name}\n" for name in files)
     return f"""\
 [options]
 mode prove
+depth {HARNESS_DEPTH}
+timeout {timeout}
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL {reads} --top {top}
@@ -197,14 +203,16 @@ def prove_in_harness(row, build, timeout):
     files += [str(gate), str(harness)]
     proof = folder / "harness"
     proof.mkdir()
-    (proof / "prove.sby").write_text(harness_sby(row, files, f"{row['id']}_pair"))
+    (proof / "prove.sby").write_text(harness_sby(files, f"{row['id']}_pair", timeout))
     try:
         subprocess.run(["sby", "-f", "prove.sby"], cwd=proof, stdout=subprocess.DEVNULL,
-                       stderr=subprocess.DEVNULL, timeout=timeout)
+                       stderr=subprocess.DEVNULL, timeout=timeout + 60)
     except subprocess.TimeoutExpired:
         return "not proved (time-out)"
     if (proof / "prove" / "PASS").exists():
-        return f"proved by abc pdr in {harness.relative_to(tree.ROOT)}"
+        return f"proved by k-induction in {harness.relative_to(tree.ROOT)}"
+    if (proof / "prove" / "TIMEOUT").exists():
+        return "not proved (time-out)"
     return "not proved"
 
 

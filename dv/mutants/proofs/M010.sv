@@ -143,10 +143,36 @@ module M010_pair
     end
   end
 
-  always_ff @(posedge clk) begin
+  // Invariants of the induction. Both copies hold the same state, except that
+  // a stopped channel's start index may differ, since only a GO loads it and
+  // a stopped channel leaves the stopped state only through a GO.
+  logic same_handshake;
+  logic [NUM_CHANNELS-1:0] same_channel;
+
+  assign same_handshake = (u_gold.hs_state_q == u_gate.hs_state_q) &&
+      (u_gold.hs_channel_q == u_gate.hs_channel_q) && (u_gold.hs_gen_q == u_gate.hs_gen_q) &&
+      (u_gold.hs_mode_q == u_gate.hs_mode_q) && (u_gold.hs_tick_q == u_gate.hs_tick_q) &&
+      (u_gold.hs_index_q == u_gate.hs_index_q) && (u_gold.hs_words_q == u_gate.hs_words_q) &&
+      (u_gold.hs_dump_seen_q == u_gate.hs_dump_seen_q) &&
+      (u_gold.hs_loop_seen_q == u_gate.hs_loop_seen_q) &&
+      (u_gold.hs_code_seen_q == u_gate.hs_code_seen_q);
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      same_channel[c] = (u_gold.run_q[c] == u_gate.run_q[c]) &&
+          (u_gold.gen_q[c] == u_gate.gen_q[c]) && (u_gold.late_q[c] == u_gate.late_q[c]) &&
+          (u_gold.mode_q[c] == u_gate.mode_q[c]) && (u_gold.tick_q[c] == u_gate.tick_q[c]) &&
+          (u_gold.words_q[c] == u_gate.words_q[c]) &&
+          ((u_gold.run_q[c] == RUN_STOPPED) || (u_gold.index_q[c] == u_gate.index_q[c]));
+    end
+  end
+
+  always_comb begin
     if (!first_q) begin
       assert (gold == gate);
       assert (gold_start == gate_start);
+      assert (same_handshake);
+      assert (same_channel == '1);
     end
   end
 

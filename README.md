@@ -139,7 +139,7 @@ lnt_dump, lnt_disc, lnt_loop or lnt_chan_seq.
 | the synthesized lnt_top from unknown state: every control output known out of reset, and the AXI4-Lite test passes (30 s), on the netlist of the RTL before this landing | `make gate-sim` |
 | full-size synthesis at the ASAP7 slow corner, on the RTL before this landing: 874,540 cells (215,887 registers, 38 fakeram7_2048x39, 65 fakeregfile_128x64), 273,884 um2 (standard cells 128,550 um2); clk_core misses 400 MHz by 56 ps at ideal clocks (64 failing endpoints: the CORDIC iteration adders, the acquisition alignment remainder, the dump FLL products); clk_smp meets with 2,306 ps to spare; the netlist is built for 2,300 ps and timed against the 2,500 ps SDC. In a later run with the alignment remainder added in three slices (landed) and changes to lnt_disc and lnt_dump that did not land, every endpoint of the alignment had over 441 ps of slack | `make synth` |
 | synthesis lint of `lnt_top`: 0 errors, 0 warnings | `make elab` |
-| 36 mutant rows, three for every unit, all in CI: in the clean-clone CI run 33 killed and all 36 counted; M020 and M031 proved equivalent with the Yosys equivalence passes, M010 waived as equivalent by inspection (its proof ran out of time) | `make mutants`, `make mutants-prove` |
+| 36 mutant rows, three for every unit, all in CI: in the clean-clone CI run 33 killed and all 36 counted; M020 and M031 proved equivalent with the Yosys equivalence passes, and M010 by k-induction in its own harness (50 s of processor time, 985 s of wall time on the loaded machine), so no row is waived without a proof | `make mutants`, `make mutants-prove` |
 | lint clean on both RAM views, every waiver with a reason | `make lint` |
 | the macro view of the RAM wrappers matches the flop model on random traffic in both simulators | `make ram-views` |
 | CI: a clean-clone run of `.ci/run` on 8 cores, of this tree with joint_coherent_ci still in make test, took 34 minutes (2,065 s): lint, elaboration and the formal start-write proof (73 s) passed, the mutants 36 of 36, and make test failed only on joint_coherent_ci's 600 s time-out, which moved it to make test-long. The run was not repeated without it, so the time of this tree's CI is not measured; the last mutant row (M015 on psum_loss) started 18 minutes in and ended the run, and now starts first. Its time on a 2-core machine was not measured | `.ci/run` |
@@ -157,7 +157,6 @@ lnt_dump, lnt_disc, lnt_loop or lnt_chan_seq.
 | late_update fails: with lnt_dump's integration output held over two dumps of two closed-loop pilot channels, LATE_UPDATE counts 2 as expected, but the one-record-per-channel assertions of lnt_disc and lnt_chan_seq fail when a channel's two queued integrations follow each other, and one channel ends 60 Hz off | the dump queue allows 32 integrations, and a late update needs a backlog, but lnt_disc and lnt_chan_seq assume one integration of a channel in flight; the specification does not state that limit. Not fixed |
 | The long tests of `make test-long` were not run on this tree | a run on a tree with this landing's changes and the unlanded lnt_disc, lnt_dump and lnt_chan_seq changes did not finish in the time (the simulator ran at under 6,000 cycles a second beside the other work); acq_time passed in it and psum_loss failed on the symbol-queue reserve named above |
 | `make coverage` fails: 46 of 147 cover points are unhit without a reason, and the coverage run covered only 19 of the 39 top-level tests of make test | the run did not finish in the time; the reasons in `dv/cov/exclusions.txt` speak of that set |
-| M010 stays waived as equivalent by inspection | its proof with a harness of its own ran out of its 900 s |
 | The loop bandwidths at the ends of their ranges (PLL 1 and 40 Hz, DLL 0.05 and 5 Hz, FLL 1 and 20 Hz at N = 1 and 20), joint mode at plus or minus 49.9 kHz, and CHIP_UNDERRUN at the top level are not tested | not reached; the refill of the prefetch buffers has the SRAM port first, so no event at the ports causes an underrun |
 | B1C data symbol records do not appear in full_load | the specification forms them in mode 4 only, and full_load runs every channel in joint mode |
 | The synthesis, layout and netlist figures are of the RTL before this landing | the landing changes lnt_regs, lnt_code_mem, lnt_dma and lnt_acq_align; the layouts took about 20 minutes and the full synthesis several, and were not rerun |
