@@ -134,7 +134,7 @@ lnt_dump, lnt_disc, lnt_loop or lnt_chan_seq.
 | acquisition at the top level: host searches bit-exact to the model with the refusal counters, ACQ_DONE and the interrupt (acq_host); a B1C search beside 24 joint-mode channels with every loss and overflow counter at zero (acq_load); one B1I bin of 8 passes takes 256,118 cycles and one B1C bin of 80 passes 2,560,408 (acq_time); search, handoff and PLL lock for one B1I and one B1C channel started by ACQUIRE (acq_acquire_lock) | `make test` (acq_host, acq_load), `make test-long` (acq_time, acq_acquire_lock) |
 | boundary: every register of the unit windows against the specification's tables (regs_map), every interrupt source raised by its own event (irq_sources), every record kind in rings that wrap and split (dma_rings), both resets alone with channels tracking and an access in the release cycle and the first cycle after it (reset_smp_tracking, reset_core_tracking), the worst host code-SRAM access 24 cycles against the 64-cycle limit with all 24 channels restarting (host_wait) | `make test` |
 | line and branch coverage per unit, over the seven unit benches and 19 of the 39 top-level tests of make test (the other 20 did not run for lack of time): every unit at 95.5% to 100% of lines and 95.3% to 100% of branches with the excluded points left out, and 74.0% (lnt_disc) to 100% raw; every unhit point has its reason in `dv/cov/exclusions.txt`. 95 of 147 cover points hit, 46 of them unhit without a reason, so the target fails | `make coverage` |
-| the slot scheduler's start write: a start write is never overwritten by the old generation's write-back and never shares the port with one, proved without a depth bound by PDR (57 s of processor time). The delivery properties (once per channel per sample, the start sample, the record generation) are proved without a depth bound by k-induction with six strengthening invariants, each asserted as well (19 s of processor time). On this machine under a load of about 25 on 8 cores the two took 919 s and 391 s of wall time | `make formal` |
+| the slot scheduler's start write: a start write is never overwritten by the old generation's write-back and never shares the port with one, proved without a depth bound by PDR (98 s, 39 s of it processor time). The delivery properties (once per channel per sample, the start sample, the record generation) are proved without a depth bound by k-induction with six strengthening invariants, each asserted as well (56 s, 19 s of it processor time). Both times are from one `make formal` run on 8 cores under a load of about 15 | `make formal` |
 | layout of five units at 400 MHz and 40 MHz with min and max delays on every port: every net routed, 0 DRC violations, no negative setup or hold slack at WC or BC, each routed netlist proved equivalent to its RTL. Worst clk_core slack setup WC 27.2 ps (lnt_meas), hold BC 4.6 ps (lnt_dma); 2 to 4.5 minutes a layout on 2 cores. Run on the RTL before this landing's changes to lnt_regs, lnt_code_mem, lnt_dma and lnt_acq_align | `make pnr` |
 | the synthesized lnt_top from unknown state: every control output known out of reset, and the AXI4-Lite test passes (30 s), on the netlist of the RTL before this landing | `make gate-sim` |
 | full-size synthesis at the ASAP7 slow corner, on the RTL before this landing: 874,540 cells (215,887 registers, 38 fakeram7_2048x39, 65 fakeregfile_128x64), 273,884 um2 (standard cells 128,550 um2); clk_core misses 400 MHz by 56 ps at ideal clocks (64 failing endpoints: the CORDIC iteration adders, the acquisition alignment remainder, the dump FLL products); clk_smp meets with 2,306 ps to spare; the netlist is built for 2,300 ps and timed against the 2,500 ps SDC. In a later run with the alignment remainder added in three slices (landed) and changes to lnt_disc and lnt_dump that did not land, every endpoint of the alignment had over 441 ps of slack | `make synth` |
