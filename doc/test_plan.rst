@@ -844,8 +844,8 @@ Invariants and corner cases
      - Formal proof of the slot scheduler, the same property as SVA in the
        lnt_nco checker, and bit-exact dumps in corr_all_modes and full_load.
        At the sample path, smp_drift checks in-order delivery of every sample
-     - SVA, smp_drift, corr_all_modes and full_load exist. The proof is not
-       run
+     - SVA, smp_drift, corr_all_modes and full_load exist. The proof passes
+       (make formal)
    * - NCO phases never jump outside a dump boundary
      - SVA in the lnt_nco checker (each phase advances by its frequency word
        except at the slot's dump sample), slew, and the latched phases of
@@ -937,11 +937,13 @@ the start module and the three NCO lanes at full size, because the package
 fixes the numbers of engines and slots (dv/formal/README.rst). The start-write
 properties (a start write is never overwritten by the old generation's
 write-back and never shares the port with one) are proved without a depth
-bound in about a minute, and CI runs that proof. The delivery properties (one
-record per channel per sample, the start sample, the record generation) are
-not decided: a 38-minute proof run did not end, and a bounded check passed to
-depth 24 cycles. Each property is also written as concurrent SVA in the
-lnt_nco_once checker and runs in every simulation.
+bound by PDR. The delivery properties (one record per channel per sample, the
+start sample, the record generation) are proved without a depth bound by
+k-induction. They are not inductive alone, so the harness adds six invariants
+of the schedule, the lane pipelines, the checker's counts and the run states,
+each asserted as well, and one step of induction then closes. CI runs both
+proofs. Each property is also written as concurrent SVA in the lnt_nco_once
+checker and runs in every simulation.
 
 Further candidates, in the same way, are the shadow pending flag (an update is
 neither lost nor applied twice when a set meets a clear), the code SRAM port
@@ -969,13 +971,16 @@ is gone, and later draws only add rows.
 
 A mutant is killed when its test fails with an $error, a failed assertion or
 the watchdog. A build error or a time-out is reported and is not a kill. A
-survivor gets a new test or is proved equivalent to the unchanged RTL with the
-Yosys equivalence passes (make mutants-prove), and at most two others may be
-waived, each with its reason.
+survivor gets a new test or is proved equivalent to the unchanged RTL, with the
+Yosys equivalence passes or in a proof harness of its own (make
+mutants-prove), and at most two others may be waived, each with its reason.
 
 The 36 rows are drawn for every unit, and every unit's share runs in CI.
-M020 and M031 are proved equivalent and M010 is waived by inspection, because
-its proof ran out of time.
+M020 and M031 are proved equivalent by the Yosys equivalence passes. M010
+changes only the reset value of the start indices, and is proved equivalent in
+its readers' view by k-induction in a harness of its own
+(dv/mutants/proofs/M010.sv), whose invariants say that the two copies hold the
+same state except for the start index of a stopped channel.
 
 
 Runs
@@ -1028,7 +1033,7 @@ Runs
      - Outside CI; run over part of make test, fails on unhit cover points
    * - formal
      - The SymbiYosys proofs
-     - CI for the start-write proof; the delivery proof is undecided
+     - CI, now, for both proofs
    * - pnr
      - Synthesis, place and route at both corners, equivalence of each routed
        netlist to its RTL, one top-level test on the synthesized netlist, and a
