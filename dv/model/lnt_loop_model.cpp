@@ -1181,6 +1181,7 @@ IntgRecord CorrelatorGenerator::integrate(ModelNco &nco, unsigned channel, bool 
   uint64_t cross = 0;
   uint64_t dot = 0;
   bool have_h1 = false;
+  bool h1_pilot = false;
   std::array<int64_t, 3> h1_re{};
   std::array<int64_t, 3> h1_im{};
   const uint32_t nh = nh_code();
@@ -1198,14 +1199,17 @@ IntgRecord CorrelatorGenerator::integrate(ModelNco &nco, unsigned channel, bool 
       im[k] = wrap26(int64_t(std::floor(im_d[k] + 0.5)));
     }
 
-    // FLL half-sums of E, P and L of the FLL prompt's code, before secondary wipe-off
-    const bool pilot_fll = mode == kModeB1cPilot || mode == kModeB1cDataPilot ||
-                           ((mode == kModeB1iBpskLike || mode == kModeJoint) && !single_epoch);
+    // FLL half-sums of E, P and L of the FLL prompt's code, before secondary
+    // wipe-off. The prompt is chosen once per epoch, with its first half.
+    const bool pilot_level = mode == kModeB1cPilot || mode == kModeB1cDataPilot ||
+                             ((mode == kModeB1iBpskLike || mode == kModeJoint) && !single_epoch);
+    const bool pilot_fll = (half.half && have_h1) ? h1_pilot : pilot_level;
     std::array<int64_t, 3> f_re{};
     std::array<int64_t, 3> f_im{};
     fll_triple(re, im, pilot_fll, f_re, f_im);
     if (!half.half) {
       have_h1 = true;
+      h1_pilot = pilot_fll;
       h1_re = f_re;
       h1_im = f_im;
     } else {

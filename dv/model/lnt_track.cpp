@@ -951,8 +951,10 @@ void Track::integrate(unsigned channel, const PartialSum &psum) {
     ch.sum_im[k] += uint32_t(im[k]);
   }
 
-  // FLL half-sums over early, prompt and late, before wipe-off
-  const bool b1i_prompt = mode == kModeB1iLegacy || ((mode == kModeB1iBpskLike || mode == kModeJoint) && ch.pull_in);
+  // FLL half-sums over early, prompt and late, before wipe-off. The prompt is
+  // chosen once per epoch, with its first half.
+  const bool b1i_level = mode == kModeB1iLegacy || ((mode == kModeB1iBpskLike || mode == kModeJoint) && ch.pull_in);
+  const bool b1i_prompt = (psum.half && ch.have_h1) ? ch.h1_b1i : b1i_level;
   std::array<int64_t, 3> h_re;
   std::array<int64_t, 3> h_im;
   if (b1i_prompt) {
@@ -967,6 +969,7 @@ void Track::integrate(unsigned channel, const PartialSum &psum) {
   if (!psum.half) {
     ch.h1_re = h_re;
     ch.h1_im = h_im;
+    ch.h1_b1i = b1i_prompt;
     ch.have_h1 = true;
   } else {
     if (ch.have_h1) {

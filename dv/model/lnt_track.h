@@ -350,6 +350,8 @@ class Track {
     int64_t fll_cross = 0;
     int64_t fll_dot = 0;
     bool have_h1 = false;
+    // FLL prompt of the epoch, chosen with its first half
+    bool h1_b1i = false;
     // first-half sums of the FLL's early, prompt and late
     std::array<int64_t, 3> h1_re{};
     std::array<int64_t, 3> h1_im{};
