@@ -787,6 +787,8 @@ void ModelNco::start(const NcoStart &s, unsigned gen) {
   first_integration_ = true;
   pending_ = ShadowValues{};
   pending_fields_ = 0;
+  pending_phase_c_ = 0;
+  pending_phase_i_ = 0;
   integration_tag_ = -1;
   force_ = ForceWords{};
   force_.b1c_freq = w_c_;
@@ -809,6 +811,11 @@ bool ModelNco::commit(const LoopCommit &c, int tag) {
   if (c.fields & kFieldStep) pending_.step = c.step;
   pending_fields_ |= c.fields;
   return true;
+}
+
+void ModelNco::commit_phase_step(int32_t b1c, int32_t b1i) {
+  pending_phase_c_ += b1c;
+  pending_phase_i_ += b1i;
 }
 
 unsigned ModelNco::effective_length() const {
@@ -912,6 +919,10 @@ void ModelNco::dump() {
   }
   pending_fields_ = 0;
   pending_ = ShadowValues{};
+  phi_c_ += uint64_t(pending_phase_c_);
+  phi_i_ += uint64_t(pending_phase_i_);
+  pending_phase_c_ = 0;
+  pending_phase_i_ = 0;
 
   wipe_ = registers_;
   n_cur_ = effective_length();

@@ -405,6 +405,9 @@ class ModelNco {
   // epoch tag of the integration it came from, or -1 for a host commit.
   bool commit(const LoopCommit &commit, int tag);
   unsigned late_updates() const { return late_updates_; }
+  // A signed carrier phase step of each NCO in 2^-32 cycle, taken at the
+  // next dump like a committed update
+  void commit_phase_step(int32_t b1c, int32_t b1i);
 
   // Next half-epoch of the channel
   HalfEpoch advance();
@@ -463,6 +466,8 @@ class ModelNco {
 
   ShadowValues pending_;
   unsigned pending_fields_ = 0;
+  int64_t pending_phase_c_ = 0;
+  int64_t pending_phase_i_ = 0;
   int pending_tag_ = -1;
   unsigned late_updates_ = 0;
   unsigned integration_end_epoch_ = 0;
