@@ -139,7 +139,7 @@ outcome = ok=0; \
   elif [ $$rc != 0 ]; then why="(exit $$rc, see $(1))"; \
   else ok=1; fi
 
-.PHONY: all lint lint-rtl lint-sim test test-full test-long test-long-full synth pnr gate-sim ram-views target3 target4 full-load carrier-study test-results elab mutants mutants-draw mutants-prove \
+.PHONY: all lint lint-rtl lint-sim test test-full test-long test-long-full synth pnr gate-sim ram-views target3 target4 target4-model full-load carrier-study test-results elab mutants mutants-draw mutants-prove \
   dpi-lib model-tests sim-elab unit-elab sim-one tool-names tool-versions clean coverage formal FORCE
 
 all: lint test elab
@@ -178,6 +178,16 @@ full-load:
 	@cat $(FULL_LOAD_RESULTS)
 	@grep -h 'full_load summary' $(FULL_LOAD_RESULTS:.result=.log)
 	@! grep -qv '^PASS' $(FULL_LOAD_RESULTS)
+
+# Target 4 in the floating-point loop model with the lock sequence: 200
+# trials in mode 5 and the same trials in modes 1 to 4 (outside CI)
+TARGET4_MODEL := $(DPI_BUILD)/target4_model
+
+$(TARGET4_MODEL): $(DPI_BUILD)/dv/unit/target4/target4_model.o $(filter $(DPI_BUILD)/dv/model/%,$(DPI_OBJ))
+	$(CXX) -o $@ $^
+
+target4-model: $(TARGET4_MODEL)
+	@$(TARGET4_MODEL)
 
 # Carrier table study: parked-carrier bias of each candidate table and dither,
 # and the 0 Hz rows of target 3 (long, outside CI)
