@@ -2,9 +2,9 @@
 Design review
 =============
 
-Each row is a failing case found when the plan was reviewed (R1 to R21) and in
-a second review of its later rules (S1 to S6), with its fix and the test or run
-that covers it. Rows marked "not built yet" name tests planned in the test
+Each row is a failing case found when the plan was reviewed (R1 to R21), in
+a second review of its later rules (S1 to S6) and in a review of the lock
+sequence (L1 to L5), with its fix and the test or run that covers it. Rows marked "not built yet" name tests planned in the test
 plan.
 
 .. list-table::
@@ -286,3 +286,52 @@ plan.
        neighborhood only if larger. The second peak is the largest entry
        other than the first.
      - acq_unit (the spread pair of peaks rejected), test_acq_model
+   * - L1. AMBIGUITY chose the chip as round(mean(c - s)). At 3 kHz the
+       delay moves one T_s every 18 epochs, so c - s steps by a chip that
+       often, the window's mean lags the present value, and the slew put the
+       code 1 to 2 T_s off in COHERENT.
+     - Serious
+     - The residual r = (c - s) - round(c - s) is averaged, referred to the
+       first residual of the window, and the chip comes from the code
+       estimate (doc/lock_sequence.rst).
+     - test_lock_model L1 (12 runs at 3 to 5 kHz of both signs, every
+       decision checked against the truth); make target4-model counts every
+       decision
+   * - L2. With the 5 Hz DLL closed, a correction from E-L averaged over
+       100 epochs from 7 T_s off read 3.3 T_s while the DLL had already
+       brought the error to 0.6 T_s, so it landed at -2.7 T_s and the DLL
+       integrator kept pushing.
+     - Serious
+     - Each E-L sample is taken with the code moved so far (slews and the
+       DLL's word), the move since is subtracted, and the DLL integrator is
+       cleared when a correction applies. In mode 5 the DLL is held open from
+       the hand-over to COHERENT.
+     - test_lock_model L2 (a 128-record correction with the DLL closed, code
+       error printed before and after)
+   * - L3. Exit and loss tests were set for one look. The filtered FLL
+       error crossed a 25 Hz threshold on a quarter of looks with 50 Hz left,
+       and a loss test of 0.5% per window dropped lock in most 10,000-epoch
+       runs.
+     - Serious
+     - Every test passes on 2 consecutive windows, a loss takes 3 consecutive
+       windows below a lower threshold, and a false lock 500 Hz off is caught
+       by the FLL's window frequency.
+     - test_lock_model L3 (no early PULL_IN exit in 24 trials, no spurious
+       loss in 10,000 epochs at 40 dB-Hz)
+   * - L4. Thresholds set on the 40 dB-Hz tail reject a locked pilot at
+       30 dB-Hz, and a margin set for the 40 dB-Hz residual gives the wrong
+       chip in about 12% of decisions there.
+     - Serious
+     - Lock indicators are noise-corrected and their windows grow with the
+       C/N0 estimate. The AMBIGUITY limit is on the code estimate's standard
+       error from its own sample spread.
+     - test_lock_model L4 (lock, the right chip and 2000 epochs of COHERENT
+       at 30 dB-Hz)
+   * - L5. With the B1I prompt locked and the pilot 0.2 cycle off, stepping
+       both carriers by the same 0.2 cycle left the subcarrier 0.4 T_s off,
+       and near a quarter cycle the branch started on its unstable edge.
+     - Serious
+     - Each NCO steps by its own prompt's offset from the same windows, both
+       at one dump, and the record before the step lands is left out.
+     - test_lock_model L5 (pilot offset swept over the half cycle, carrier
+       and subcarrier errors printed after the step)
