@@ -102,8 +102,9 @@ and W reaches the limit of 400.
 
 A test passes on 2 consecutive windows at or above 0.6. A lock is lost after 3
 consecutive windows below 0.2, which leaves hysteresis between declaring and
-losing. At 40 dB-Hz a locked indicator averages about 0.97 with a spread of
-0.06 per window, so a false loss needs three windows each 12 spreads down.
+losing. With W = 8 at 40 dB-Hz the formula gives a spread of about 0.07, so a
+locked channel, whose indicator is near 1, loses lock falsely only on three
+windows in a row each some 11 spreads low.
 
 Frequency and false lock
 ------------------------

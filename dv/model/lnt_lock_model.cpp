@@ -134,8 +134,7 @@ unsigned LockChannel::bound_margin() const {
   return (settings_.pass_windows + 1) * (longest_window_ - settings_.window_min);
 }
 
-unsigned LockChannel::window_length(bool pilot_prompt) const {
-  (void)pilot_prompt;
+unsigned LockChannel::window_length() const {
   // The indicator's spread over a window of W records is about sqrt(3 / W) / rho
   // for a prompt SNR rho per record, so W follows the C/N0 estimate
   const double cn0 = disc_cn0_;
@@ -268,7 +267,7 @@ void LockChannel::sequence(const Record &record) {
         }
         if (in_state_ >= freq_start_ + settings_.freq_bound) freq_done_ = true;
         if (freq_done_) {
-          carrier_.restart(window_length(x.pref_pilot));
+          carrier_.restart(window_length());
           freq_count_ = 0;
           freq_cross_ = freq_dot_ = 0.0;
           sum_c_re_ = sum_c_im_ = sum_i_re_ = sum_i_im_ = 0.0;
@@ -298,7 +297,6 @@ void LockChannel::sequence(const Record &record) {
         sum_c_im_ += 2.0 * double(x.prompt_c_re) * x.prompt_c_im;
         sum_i_re_ += double(x.prompt_i_re) * x.prompt_i_re - double(x.prompt_i_im) * x.prompt_i_im;
         sum_i_im_ += 2.0 * double(x.prompt_i_re) * x.prompt_i_im;
-        ++offset_records_;
         if (carrier_.closed) {
           const double hz = std::fabs(std::atan2(freq_cross_, freq_dot_)) / (2.0 * kPi) * 2000.0;
           freq_count_ = 0;
@@ -309,7 +307,7 @@ void LockChannel::sequence(const Record &record) {
             freq_done_ = false;
             freq_passes_ = 0;
             freq_start_ = in_state_;
-            carrier_.restart(window_length(x.pref_pilot));
+            carrier_.restart(window_length());
             sum_c_re_ = sum_c_im_ = sum_i_re_ = sum_i_im_ = 0.0;
             return;
           }
@@ -328,7 +326,6 @@ void LockChannel::sequence(const Record &record) {
               pending_phase_c_ = std::atan2(sum_c_im_, sum_c_re_) / (4.0 * kPi);
               pending_phase_i_ = std::atan2(sum_i_im_, sum_i_re_) / (4.0 * kPi);
               pending_step_record_ = int(record_index_) + 1;
-              step_issued_epoch_ = epochs_;
             }
             if (joint_) {
               dll_open_ = true;
@@ -338,14 +335,13 @@ void LockChannel::sequence(const Record &record) {
               code_pilot_.clear();
             }
             enter(kStatePllLock);
-            carrier_.restart(window_length(true));
-            subcarrier_.restart(window_length(true));
+            carrier_.restart(window_length());
+            subcarrier_.restart(window_length());
           }
           sum_c_re_ = sum_c_im_ = sum_i_re_ = sum_i_im_ = 0.0;
-          offset_records_ = 0;
           if (ready) return;
         }
-        carrier_.length = window_length(x.pref_pilot);
+        carrier_.length = window_length();
       }
       if (in_state_ >= settings_.bound_pullin + bound_margin()) lose("PULL_IN bound");
       return;
@@ -381,11 +377,11 @@ void LockChannel::sequence(const Record &record) {
   }
 
   carrier_.add(pll_re, pll_im, pll_noise, settings_.lock_declare, settings_.lock_lose);
-  carrier_.length = window_length(true);
+  carrier_.length = window_length();
   if (joint_) {
     subcarrier_.add(double(x.prompt_i_re), double(x.prompt_i_im), noise, settings_.lock_declare,
                     settings_.lock_lose);
-    subcarrier_.length = window_length(true);
+    subcarrier_.length = window_length();
   }
 
   // Loss tests over consecutive windows
@@ -457,7 +453,7 @@ void LockChannel::sequence(const Record &record) {
     }
     case kStateFallback:
       // The subcarrier branch opens and SC_ENABLE is tried again
-      subcarrier_.restart(window_length(true));
+      subcarrier_.restart(window_length());
       enter(kStateScEnable);
       break;
     default:

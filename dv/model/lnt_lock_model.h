@@ -155,7 +155,7 @@ class LockChannel {
   void sequence(const Record &record);
   void update_loops(const Record &record);
   void issue_slew(double ticks);
-  unsigned window_length(bool pilot_prompt) const;
+  unsigned window_length() const;
   unsigned bound_margin() const;
   bool code_landed() const { return slew_issued_ == slew_seen_; }
   const LoopBandwidths &bandwidths() const;
@@ -192,7 +192,6 @@ class LockChannel {
 
   // Hand-over offsets from one set of integrations
   double sum_c_re_ = 0.0, sum_c_im_ = 0.0, sum_i_re_ = 0.0, sum_i_im_ = 0.0;
-  unsigned offset_records_ = 0;
 
   // Steps and slews in flight, and the records they spoil
   unsigned hold_carrier_ = 0;
@@ -206,7 +205,6 @@ class LockChannel {
   MeanEstimate code_b1i_;
   MeanEstimate code_pilot_;
   bool fine_ = false;
-  unsigned fine_wait_ = 0;
   // Residual window referred to its first sample
   unsigned resid_count_ = 0;
   double resid_first_ = 0.0;
@@ -218,7 +216,6 @@ class LockChannel {
   double pending_phase_c_ = 0.0;
   double pending_phase_i_ = 0.0;
   bool clear_dll_ = false;
-  unsigned step_issued_epoch_ = 0;
   double disc_cn0_ = 0.0;
 
   // Loop state in double precision
