@@ -37,3 +37,11 @@ SYNTH_BUILD_PERIOD = 2300
 # the flop limit remain, and the summary lists each of them.
 SYNTH_FLOP_LIMIT = 4096
 SYNTH_MEMORY_LIMIT ?= 65536
+
+# Every core path must keep this much slack at ideal clocks, and the summary
+# counts the endpoints under it by unit
+SYNTH_SLACK_MARGIN = 100
+
+# Start points whose worst path the summary gives whatever its slack. The NCO
+# lanes' read-known flag once fed the whole of stage 1 and failed by 485 ps.
+SYNTH_WATCH = u_nco.g_lane?*?.u_lane.read_known_q*/CLK
