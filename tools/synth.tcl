@@ -4,8 +4,10 @@
 # lists (file lists, one source a line), libs (standard cells first, macros
 # last, because the first library sets the units), lefs, dont_use,
 # memory_limit (the largest array in bits that is built from flops),
-# build_period (optional, the period the netlist is built for) and stages
-# (optional, a folder for the steps that the equivalence check reads).
+# build_period (optional, the period the netlist is built for), stages
+# (optional, a folder for the steps that the equivalence check reads) and
+# watch (optional, pin patterns of start points whose worst path is reported
+# however much slack it has).
 
 foreach word $argv {
     set pair [split $word =]
@@ -17,7 +19,7 @@ foreach name {top out sdc threads lists libs lefs memory_limit} {
         exit 2
     }
 }
-foreach name {defines dont_use build_period stages} {
+foreach name {defines dont_use build_period stages watch} {
     if {![info exists option($name)]} {
         set option($name) ""
     }
@@ -96,6 +98,22 @@ foreach clock $clocks {
 }
 report_checks -from [all_inputs] -path_count 10 -format end > $out/inputs_end.txt
 report_checks -to [all_outputs] -path_count 10 -format end > $out/outputs_end.txt
+
+# Watched start points
+# A pattern that matches no pin is written with a count of 0 and gets no
+# report, and the summary fails on it.
+set channel [open $out/watch.txt w]
+set index 0
+foreach pattern $option(watch) {
+    set pins [get_pins -quiet $pattern]
+    puts $channel "watch $index [llength $pins] $pattern"
+    if {[llength $pins] > 0} {
+        report_checks -from $pins -path_count 1 -format end > $out/watch_$index.txt
+        report_checks -from $pins -path_count 1 > $out/watch_${index}_path.txt
+    }
+    incr index
+}
+close $channel
 
 # Figures for the summary, one name and value a line
 set macros [get_cells * -filter is_macro==true]

@@ -80,6 +80,29 @@ def register_name(pin):
     return re.sub(r"(\[\d+\])+$", "", name)
 
 
+def unit_name(pin):
+    """Instance of the top level that holds a register pin."""
+    return register_name(pin).split(".")[0]
+
+
+def watched(folder):
+    """Worst path from each watched start pattern of watch.txt."""
+    lines = []
+    for line in body(read_lines(folder / "watch.txt")):
+        match = re.fullmatch(r"watch (\d+) (\d+) (\S+)", line)
+        if not match:
+            raise ReportError(f"watch.txt: unparsed line: {line}")
+        index, pins, pattern = match.groups()
+        if int(pins) == 0:
+            raise ReportError(f"watch.txt: no pin matches {pattern}")
+        endpoints = read_endpoints(folder / f"watch_{index}.txt")
+        if not endpoints:
+            raise ReportError(f"watch_{index}.txt: no timed path from {pattern}")
+        slack, start, end = endpoints[0]
+        lines.append(f"watched        {pattern} ({pins} pins): worst {slack:.1f} ps, {start} -> {end}")
+    return lines
+
+
 def path_groups(endpoints):
     """Paths grouped by start and end register, worst first."""
     groups = collections.OrderedDict()
@@ -93,7 +116,7 @@ def path_groups(endpoints):
     return groups
 
 
-def summarize(folder, exit_code, top, flop_limit, group_count):
+def summarize(folder, exit_code, top, flop_limit, group_count, margin):
     lines = []
     record_path = folder / "record.json"
     if not record_path.is_file():
@@ -129,6 +152,11 @@ def summarize(folder, exit_code, top, flop_limit, group_count):
                      f"{internal[0][0]:.1f} ps within it, {failing}{more} failing endpoints within it"
                      if internal else
                      f"worst slack    {clock} {worst[0][0]:.1f} ps (all paths to it), no path within it")
+        short = [end for slack, _, end in internal if slack < margin]
+        more = "+" if short and len(short) == len(internal) else ""
+        units = collections.Counter(unit_name(end) for end in short)
+        lines.append(f"under margin   {clock} {len(short)}{more} endpoints within it under {margin:g} ps"
+                     + "".join(f", {unit} {count}" for unit, count in units.most_common()))
     inputs = read_endpoints(folder / "inputs_end.txt")
     outputs = read_endpoints(folder / "outputs_end.txt")
     if inputs:
@@ -136,6 +164,7 @@ def summarize(folder, exit_code, top, flop_limit, group_count):
     if outputs:
         lines.append(f"ports          worst to an output {outputs[0][0]:.1f} ps ({outputs[0][2]})")
     lines.append(f"total negative slack {figures['total_negative_slack']:.1f} ps")
+    lines += watched(folder)
     lines.append(f"layout estimate: {record.get('native', '')}")
     if volatile:
         lines.append(f"run time       {volatile.get('wall_s', 0):.0f} s wall, {volatile.get('cpu_s', 0):.0f} s CPU, "
@@ -151,8 +180,11 @@ def summarize(folder, exit_code, top, flop_limit, group_count):
     for clock in figures["clocks"]:
         internal = read_endpoints(folder / f"internal_{clock}_end.txt")
         groups = path_groups(internal)
-        lines.append(f"worst path groups within {clock} (slack ps, endpoints failing/listed, start -> end):")
-        for (start, end), (slack, count, failing) in list(groups.items())[:group_count]:
+        lines.append(f"worst path groups within {clock} (slack ps, endpoints failing/listed, start -> end), "
+                     f"every group under {margin:g} ps and at least {group_count}:")
+        shown = [item for index, item in enumerate(groups.items())
+                 if index < group_count or item[1][0] < margin]
+        for (start, end), (slack, count, failing) in shown:
             lines.append(f"  {slack:9.1f} {failing:5d}/{count:<5d} {start} -> {end}")
     return lines
 
@@ -164,9 +196,10 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--flop-limit", type=int, required=True)
     parser.add_argument("--groups", type=int, default=10)
+    parser.add_argument("--margin", type=float, required=True)
     args = parser.parse_args()
     try:
-        lines = summarize(args.folder, args.exit_code, args.top, args.flop_limit, args.groups)
+        lines = summarize(args.folder, args.exit_code, args.top, args.flop_limit, args.groups, args.margin)
     except (ReportError, ValueError, KeyError, json.JSONDecodeError) as error:
         print(f"FAIL  synth: {error}")
         return 1

@@ -48,13 +48,13 @@ synth_lint_clean = python3 -c 'import json, sys; r = json.load(open(sys.argv[1])
 synth_run = gatesyn --run-record $(3)/record.json tools/synth.tcl top=$(1) out=$(3) \
   sdc=$(SYNTH_SDC) threads=$(SYNTH_THREADS) memory_limit=$(SYNTH_MEMORY_LIMIT) \
   "defines=$(SYNTH_DEFINES)" "lists=$(2)" "libs=$(SYNTH_LIBS)" "lefs=$(SYNTH_LEFS)" \
-  "dont_use=$(SYNTH_DONT_USE)" "build_period=$(SYNTH_BUILD_PERIOD)"
+  "dont_use=$(SYNTH_DONT_USE)" "build_period=$(SYNTH_BUILD_PERIOD)" "watch=$(SYNTH_WATCH)"
 
-# Summary of the synthesis reports. It fails on a failed run and on a
-# missing or unparsed report.
+# Summary of the synthesis reports. It fails on a failed run, on a missing or
+# unparsed report and on a watched pattern that matches no pin.
 #   $(call synth_summary,OUT_DIR,EXIT_CODE,TOP)
 synth_summary = python3 -B tools/synth_summary.py $(1) --exit-code $(2) --top $(3) \
-  --flop-limit $(SYNTH_FLOP_LIMIT)
+  --flop-limit $(SYNTH_FLOP_LIMIT) --margin $(SYNTH_SLACK_MARGIN)
 
 # Synthesis of one unit for its layout, by tools/synth.tcl with the settings
 # of syn/syn.mk and the unit's own SDC. The steps that the equivalence check
