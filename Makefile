@@ -139,7 +139,7 @@ outcome = ok=0; \
   elif [ $$rc != 0 ]; then why="(exit $$rc, see $(1))"; \
   else ok=1; fi
 
-.PHONY: all lint lint-rtl lint-sim test test-full test-long test-long-full synth pnr gate-sim ram-views target3 target4 full-load carrier-study test-results elab mutants mutants-draw mutants-prove \
+.PHONY: all lint lint-rtl lint-sim test test-full test-long test-long-full synth pnr gate-sim ram-views target3 target4 loop-ends full-load carrier-study test-results elab mutants mutants-draw mutants-prove \
   dpi-lib model-tests sim-elab unit-elab sim-one tool-names tool-versions clean coverage formal FORCE
 
 all: lint test elab
@@ -168,6 +168,16 @@ target3 target4:
 	@$(MAKE) --no-print-directory TEST_TIMEOUT=$(TARGET_TIMEOUT) $(BUILD)/test/unit-verilator/$@_unit.result
 	@cat $(BUILD)/test/unit-verilator/$@_unit.result
 	@grep -q '^PASS' $(BUILD)/test/unit-verilator/$@_unit.result
+
+# Loop bandwidths at the ends of their ranges: the coefficient formats at the
+# smallest bandwidths over a 20-minute run
+LOOP_COEF := $(DPI_BUILD)/loop_coef
+
+$(LOOP_COEF): $(DPI_BUILD)/dv/unit/loopends/loop_coef.o $(filter $(DPI_BUILD)/dv/model/%,$(DPI_OBJ))
+	$(CXX) -o $@ $^
+
+loop-ends: $(LOOP_COEF)
+	@$(LOOP_COEF)
 
 # Requirement targets 1 and 2 at the top level, in both simulators, outside CI:
 # about 9 million core cycles each
