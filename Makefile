@@ -56,12 +56,13 @@ $(BUILD)/test/sim/epochs_change_queued.result $(BUILD)/test/sim/restart_in_fligh
 $(BUILD)/test/sim/full_load_ci.result $(BUILD)/test/sim/loop_b1c_lock_ci.result: TEST_TIMEOUT = 900
 
 # Unit benches that also link the C++ model
-UNIT_MODEL_TESTS := loop_unit pullin_unit acq_unit target3_unit target4_unit
+UNIT_MODEL_TESTS := loop_unit pullin_unit acq_unit target3_unit target4_unit loopends_unit
 
 # pullin_unit runs the loop-path bench with its C++ files
 UNIT_CPP_DIR_pullin_unit := dv/unit/loop
 UNIT_CPP_DIR_target3_unit := dv/unit/loop
 UNIT_CPP_DIR_target4_unit := dv/unit/loop
+UNIT_CPP_DIR_loopends_unit := dv/unit/loop
 
 # Units whose mutants run in CI
 MUTANT_UNITS := lnt_smp_in lnt_regs lnt_code_mem lnt_nco lnt_corr lnt_dump lnt_disc lnt_loop lnt_chan_seq \
@@ -170,14 +171,20 @@ target3 target4:
 	@grep -q '^PASS' $(BUILD)/test/unit-verilator/$@_unit.result
 
 # Loop bandwidths at the ends of their ranges: the coefficient formats at the
-# smallest bandwidths over a 20-minute run
+# smallest bandwidths over a 20-minute run, then the loop-end rows on the
+# loop-path bench in Verilator, outside CI
 LOOP_COEF := $(DPI_BUILD)/loop_coef
 
 $(LOOP_COEF): $(DPI_BUILD)/dv/unit/loopends/loop_coef.o $(filter $(DPI_BUILD)/dv/model/%,$(DPI_OBJ))
 	$(CXX) -o $@ $^
 
 loop-ends: $(LOOP_COEF)
-	@$(LOOP_COEF)
+	@rm -f $(BUILD)/test/unit-verilator/loopends_unit.result
+	@rc=0; $(LOOP_COEF) || rc=1; \
+	$(MAKE) --no-print-directory TEST_TIMEOUT=$(TARGET_TIMEOUT) $(BUILD)/test/unit-verilator/loopends_unit.result; \
+	grep -h 'loopends_unit\] .*row\|loop ends' $(BUILD)/test/unit-verilator/loopends_unit.log; \
+	cat $(BUILD)/test/unit-verilator/loopends_unit.result; \
+	grep -q '^PASS' $(BUILD)/test/unit-verilator/loopends_unit.result || rc=1; exit $$rc
 
 # Requirement targets 1 and 2 at the top level, in both simulators, outside CI:
 # about 9 million core cycles each

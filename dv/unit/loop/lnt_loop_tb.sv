@@ -1,7 +1,8 @@
 // Unit testbench of the loop path: lnt_disc, lnt_chan_seq and lnt_loop around the C++ bench
 module lnt_loop_tb #(
     // 0 the loop checks, 1 pull-in trials at 40 dB-Hz, 2 range jitter and
-    // subcarrier chip (target 3), 3 pull-in to coherent lock (target 4)
+    // subcarrier chip (target 3), 3 pull-in to coherent lock (target 4),
+    // 4 loop bandwidths at the ends of their ranges
     parameter int unsigned SCENARIO = 0
 );
   timeunit 1ps; timeprecision 1ps;

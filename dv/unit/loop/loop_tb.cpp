@@ -84,7 +84,13 @@ enum Field : unsigned {
 };
 
 // Scenarios of the bench, in the numbering of lnt_loop_tb.sv
-enum Scenario : unsigned { kScenarioLoop = 0, kScenarioPullIn = 1, kScenarioTarget3 = 2, kScenarioTarget4 = 3 };
+enum Scenario : unsigned {
+  kScenarioLoop = 0,
+  kScenarioPullIn = 1,
+  kScenarioTarget3 = 2,
+  kScenarioTarget4 = 3,
+  kScenarioLoopEnds = 4
+};
 
 // Shadow fields of shadow_wr_t
 enum ShadowField : unsigned {
@@ -143,6 +149,31 @@ constexpr double kRightChipCn0 = 45.0;
 constexpr unsigned kCoherentSettle = 200;
 constexpr unsigned kJitterEpochs = 3000;
 constexpr double kMetresPerTs = 299792458.0 / (2.0 * lnt::kFSc);
+
+// Loop bandwidths at the ends of their ranges, one loop at a time in the
+// COHERENT profile, at 1 and 20 ms and at this C/N0
+constexpr double kLoopEndsCn0 = 40.0;
+// A row that has left COHERENT for this many records has missed, so it ends there
+constexpr unsigned kLoopEndsLeaveLimit = 100;
+enum LoopEndsLoop : unsigned { kEndsPll, kEndsDll, kEndsFll };
+struct LoopEndsRow {
+  LoopEndsLoop loop;
+  double hz;
+  unsigned epochs;
+};
+constexpr LoopEndsRow kLoopEndsRows[] = {
+    {kEndsPll, 1.0, 1},  {kEndsPll, 1.0, 20},  {kEndsPll, 40.0, 1}, {kEndsPll, 40.0, 20},
+    {kEndsDll, 0.05, 1}, {kEndsDll, 0.05, 20}, {kEndsDll, 5.0, 1},  {kEndsDll, 5.0, 20},
+    {kEndsFll, 1.0, 1},  {kEndsFll, 1.0, 20},  {kEndsFll, 20.0, 1}, {kEndsFll, 20.0, 20},
+};
+
+// Epochs of COHERENT before a loop-end row is measured: at least those of
+// target 3, and 2/B s, about 2.7 time constants of a second-order loop of
+// bandwidth B, so that the narrow loops have left the state of the LOCK
+// profile behind
+unsigned loop_ends_settle(const LoopEndsRow &row) {
+  return std::max(kCoherentSettle, unsigned(std::ceil(2000.0 / row.hz)));
+}
 
 class Task {
  public:
@@ -807,20 +838,21 @@ struct Bench {
     tick(4);
   }
 
+  void program_profile(unsigned p) {
+    const LoopProfile &x = profiles[p];
+    write(LNT_PROF_PLL_K1(p), x.pll_k1.reg());
+    write(LNT_PROF_PLL_K2(p), x.pll_k2.reg());
+    write(LNT_PROF_PLL_K3(p), x.pll_k3.reg());
+    write(LNT_PROF_FLL_K1(p), x.fll_k1.reg());
+    write(LNT_PROF_FLL_K2(p), x.fll_k2.reg());
+    write(LNT_PROF_DLL_K1(p), x.dll_k1.reg());
+    write(LNT_PROF_DLL_K2(p), x.dll_k2.reg());
+    write(LNT_PROF_SC_K1(p), x.sc_k1.reg());
+    write(LNT_PROF_SC_K2(p), x.sc_k2.reg());
+    write(LNT_PROF_PULLIN_AVG(p), x.pullin_reg());
+  }
   void program_profiles() {
-    for (unsigned p = 0; p < lnt::kProfiles; ++p) {
-      const LoopProfile &x = profiles[p];
-      write(LNT_PROF_PLL_K1(p), x.pll_k1.reg());
-      write(LNT_PROF_PLL_K2(p), x.pll_k2.reg());
-      write(LNT_PROF_PLL_K3(p), x.pll_k3.reg());
-      write(LNT_PROF_FLL_K1(p), x.fll_k1.reg());
-      write(LNT_PROF_FLL_K2(p), x.fll_k2.reg());
-      write(LNT_PROF_DLL_K1(p), x.dll_k1.reg());
-      write(LNT_PROF_DLL_K2(p), x.dll_k2.reg());
-      write(LNT_PROF_SC_K1(p), x.sc_k1.reg());
-      write(LNT_PROF_SC_K2(p), x.sc_k2.reg());
-      write(LNT_PROF_PULLIN_AVG(p), x.pullin_reg());
-    }
+    for (unsigned p = 0; p < lnt::kProfiles; ++p) program_profile(p);
   }
 
   void set_disc_settings(int32_t scale, unsigned shift) {
@@ -1041,8 +1073,9 @@ struct Bench {
     coherent.dll_hz = 1.0;
     coherent.sc_hz = 5.0;
 
-    // Target 3 starts next to the truth and measures tracking down to 30 dB-Hz,
-    // so its channel pulls in on narrow loops without a frequency-pull phase
+    // Target 3 and the loop-end rows start next to the truth and measure
+    // tracking down to 30 dB-Hz, so the channel pulls in on narrow loops
+    // without a frequency-pull phase
     lnt::LoopBandwidths track_pull;
     track_pull.pll_hz = 15.0;
     track_pull.pll_second_order = true;
@@ -1058,7 +1091,7 @@ struct Bench {
     const double b1i = lnt::dll_gain_b1i(8);
     const bool loop = scenario == kScenarioLoop;
     bandwidths = {pull, lock, freq, quick_lock, pull, loop ? quick_lock : lock, freq, coherent};
-    if (scenario == kScenarioTarget3) {
+    if (scenario == kScenarioTarget3 || scenario == kScenarioLoopEnds) {
       bandwidths[4] = track_pull;
       bandwidths[5] = track_lock;
     }
@@ -1136,8 +1169,11 @@ struct Bench {
   void test_pull_in();
   void test_reacquire();
   void pull_in_trials(unsigned mode, double cn0, unsigned trials);
-  void range_run(double cn0, unsigned epochs_per_intg, unsigned measure_epochs, struct JitterResult &result);
+  void range_run(double cn0, unsigned epochs_per_intg, unsigned measure_epochs, struct JitterResult &result,
+                 unsigned leave_limit = 0, unsigned lock_profile = 5, unsigned settle = kCoherentSettle,
+                 unsigned coherent_profile = 7);
   void test_range();
+  void test_loop_ends();
   void scenario_run();
   unsigned finish_report();
   const char *test_name() const;
@@ -1832,6 +1868,15 @@ uint64_t watchdog_cycles() {
   if (scenario == kScenarioTarget3) {
     return kWatchdogBase + kWatchdogPerEpoch * (kRightChipEpochs + 9 * (kJitterEpochs + 1000));
   }
+  // A row takes at most 2000 epochs to reach COHERENT, the settling and
+  // measured epochs, and the records outside COHERENT that end it
+  if (scenario == kScenarioLoopEnds) {
+    uint64_t epochs = 0;
+    for (const LoopEndsRow &row : kLoopEndsRows) {
+      epochs += 2000 + loop_ends_settle(row) + kJitterEpochs + 20 * kLoopEndsLeaveLimit;
+    }
+    return kWatchdogBase + kWatchdogPerEpoch * epochs;
+  }
   return kWatchdogBase + kWatchdogPerTrial * pull_in_trial_count();
 }
 
@@ -1949,13 +1994,19 @@ struct JitterResult {
   double sum_sq = 0.0;
   double twin_sum = 0.0;
   double twin_sum_sq = 0.0;
+  // Code delay (ticks) and B1C carrier phase (cycles) against the truth
+  double code_sum_sq = 0.0;
+  double twin_code_sum_sq = 0.0;
+  double carrier_sum_sq = 0.0;
+  double twin_carrier_sum_sq = 0.0;
   unsigned left_coherent = 0;
   unsigned final_state = lnt::kStateIdle;
 };
 
-void Bench::range_run(double cn0, unsigned epochs_per_intg, unsigned measure_epochs, JitterResult &res) {
+void Bench::range_run(double cn0, unsigned epochs_per_intg, unsigned measure_epochs, JitterResult &res,
+                      unsigned leave_limit, unsigned lock_profile, unsigned settle, unsigned coherent_profile) {
   const unsigned c = 1;
-  configure(c, lnt::kModeJoint, 1, profile_word(4, 5, 7, 6));
+  configure(c, lnt::kModeJoint, 1, profile_word(4, lock_profile, coherent_profile, 6));
   Channel &ch = channels[c];
   lnt::Rng draw(rng.next());
   // The channel pulls in at the chip row's C/N0, and the signal moves to the
@@ -1982,13 +2033,14 @@ void Bench::range_run(double cn0, unsigned epochs_per_intg, unsigned measure_epo
 
   unsigned coherent_epochs = 0;
   unsigned guard = 0;
-  while (ch.run == 2 && coherent_epochs < kCoherentSettle + measure_epochs) {
+  while (ch.run == 2 && coherent_epochs < settle + measure_epochs) {
     step_channel(c);
     guard += ch.last_request.epochs;
     if (ch.last_request.state != lnt::kStateCoherent) {
       if (res.coherent) ++res.left_coherent;
+      if (leave_limit != 0 && res.left_coherent >= leave_limit) break;
       if (!res.coherent && guard > 2000) break;
-      if (guard > 2000 + 4 * (kCoherentSettle + measure_epochs)) break;
+      if (guard > 2000 + 4 * (settle + measure_epochs)) break;
       continue;
     }
     if (!res.coherent) {
@@ -1999,7 +2051,7 @@ void Bench::range_run(double cn0, unsigned epochs_per_intg, unsigned measure_epo
       ch.twin_generator->set_cn0(cn0);
     }
     coherent_epochs += ch.last_request.epochs;
-    if (coherent_epochs <= kCoherentSettle) continue;
+    if (coherent_epochs <= settle) continue;
     const double error = ch.generator->combined_error(ch.nco);
     const double twin = ch.twin_generator->combined_error(ch.twin_nco);
     ++res.samples;
@@ -2008,6 +2060,14 @@ void Bench::range_run(double cn0, unsigned epochs_per_intg, unsigned measure_epo
     res.sum_sq += error * error;
     res.twin_sum += twin;
     res.twin_sum_sq += twin * twin;
+    const double code = ch.generator->code_error_ticks(ch.nco);
+    const double twin_code = ch.twin_generator->code_error_ticks(ch.twin_nco);
+    const double carrier = ch.generator->carrier_error_cycles(ch.nco);
+    const double twin_carrier = ch.twin_generator->carrier_error_cycles(ch.twin_nco);
+    res.code_sum_sq += code * code;
+    res.twin_code_sum_sq += twin_code * twin_code;
+    res.carrier_sum_sq += carrier * carrier;
+    res.twin_carrier_sum_sq += twin_carrier * twin_carrier;
     if (std::fabs(error) < 0.5) res.right_chip += ch.last_request.epochs;
   }
   res.final_state = ch.run == 2 ? ch.last_request.state : seq_ref.state(c);
@@ -2067,6 +2127,111 @@ void Bench::test_range() {
                chip.epochs, kRightChipCn0, 100.0 * kRightChipRequired, kRightChipEpochs);
 }
 
+// Each row puts one loop at one end of its range in the COHERENT profile,
+// beside the other loops of the target 3 coherent profile, and measures the
+// channel as target 3 does. The jitter of the loop under test is the B1C
+// carrier phase for the PLL and FLL rows and the code delay for the DLL rows.
+// Its ratio to the floating-point twin's and the range jitter ratio must both
+// be within 10%, with the channel in COHERENT throughout.
+//
+// The channel locks on a second-order PLL, so that the frequency-rate state
+// is zero when COHERENT begins. With the third-order LOCK profile of target 3
+// the 1 Hz PLL row lost lock within 300 epochs of COHERENT, in the design and
+// the floating-point twin alike, on the rate noise that the 15 Hz loop had
+// left in that state. The FLL rows run a second-order FLL, on e_fl at 1 ms
+// and on e_f at 20 ms, where e_fl is not formed.
+void Bench::test_loop_ends() {
+  static const char *const kLoopNames[] = {"PLL", "DLL", "FLL"};
+  const unsigned p = 7;
+  const unsigned lock_p = 3;
+  const lnt::LoopBandwidths base = bandwidths[p];
+  const lnt::LoopBandwidths saved_lock = bandwidths[lock_p];
+  const double gain = lnt::dll_gain_b1i(8);
+  lnt::LoopBandwidths lock = bandwidths[5];
+  lock.pll_second_order = true;
+  bandwidths[lock_p] = lock;
+  profiles[lock_p] = lnt::design_profile(lock, gain);
+  program_profile(lock_p);
+  note("loop bandwidths at the ends of their ranges in the COHERENT profile (PLL %.0f Hz third order, DLL %.0f Hz, "
+       "subcarrier %.0f Hz, no FLL, but for the loop of the row), mode 5 at %.0f dB-Hz after a pull-in at %.0f dB-Hz "
+       "and a lock on a %.0f Hz second-order PLL, %u epochs per row after at least %u epochs of COHERENT",
+       base.pll_hz, base.dll_hz, base.sc_hz, kLoopEndsCn0, kRightChipCn0, lock.pll_hz, kJitterEpochs,
+       kCoherentSettle);
+  const char *only = std::getenv("LOOP_ENDS_ROW");
+  unsigned missed_rows = 0;
+  unsigned rows_run = 0;
+  for (unsigned k = 0; k < std::size(kLoopEndsRows); ++k) {
+    if (only && k != unsigned(std::atoi(only))) continue;
+    ++rows_run;
+    const LoopEndsRow &row = kLoopEndsRows[k];
+    lnt::LoopBandwidths b = base;
+    switch (row.loop) {
+      case kEndsPll: b.pll_hz = row.hz; break;
+      case kEndsDll: b.dll_hz = row.hz; break;
+      case kEndsFll:
+        b.fll_hz = row.hz;
+        b.fll_second_order = true;
+        b.fll_long = row.epochs == 1;
+        break;
+    }
+    bandwidths[p] = b;
+    profiles[p] = lnt::design_profile(b, gain);
+    program_profile(p);
+
+    JitterResult r;
+    const unsigned settle = loop_ends_settle(row);
+    range_run(kLoopEndsCn0, row.epochs, kJitterEpochs, r, kLoopEndsLeaveLimit, lock_p, settle);
+    const char *name = kLoopNames[row.loop];
+    if (!r.coherent || r.samples == 0) {
+      ++missed_rows;
+      const char *what =
+          r.coherent ? "COHERENT left before the measurement" : "COHERENT not reached within 2000 epochs";
+      note("MISS row %2u %s %5.2f Hz %2u ms: %s (state %s)", k, name, row.hz, row.epochs, what,
+           lnt::state_name(r.final_state));
+      check_figure(false, "loop ends %s %.2f Hz %u ms: %s (state %s)", name, row.hz, row.epochs, what,
+                   lnt::state_name(r.final_state));
+      continue;
+    }
+    const auto ratio = [](double design, double twin) { return twin > 0.0 ? design / twin : INFINITY; };
+    const double n = r.samples;
+    const double range = std::sqrt(r.sum_sq / n);
+    const double twin_range = std::sqrt(r.twin_sum_sq / n);
+    const double code = std::sqrt(r.code_sum_sq / n);
+    const double twin_code = std::sqrt(r.twin_code_sum_sq / n);
+    const double carrier = std::sqrt(r.carrier_sum_sq / n);
+    const double twin_carrier = std::sqrt(r.twin_carrier_sum_sq / n);
+    const double range_ratio = ratio(range, twin_range);
+    const double own_ratio = row.loop == kEndsDll ? ratio(code, twin_code) : ratio(carrier, twin_carrier);
+    const bool kept = r.left_coherent == 0 && r.epochs >= kJitterEpochs;
+    const bool hit = kept && range_ratio <= kJitterRatioLimit && own_ratio <= kJitterRatioLimit;
+    if (!hit) ++missed_rows;
+    note("%srow %2u %s %5.2f Hz %2u ms: range RMS %.4f T_s, model %.4f, ratio %.3f; carrier RMS %.4f cycle, "
+         "model %.4f, ratio %.3f; code RMS %.4f tick, model %.4f, ratio %.3f; loop under test %.3f (limit %.2f); "
+         "right subcarrier chip in %.1f%% of the epochs; %u dumps over %u epochs after %u%s",
+         hit ? "" : "MISS ", k, name, row.hz, row.epochs, range, twin_range, range_ratio, carrier, twin_carrier,
+         ratio(carrier, twin_carrier), code, twin_code, ratio(code, twin_code), own_ratio, kJitterRatioLimit,
+         r.epochs ? 100.0 * r.right_chip / r.epochs : 0.0, r.samples, r.epochs, settle,
+         kept ? "" : ", left COHERENT");
+    check_figure(kept,
+                 "loop ends %s %.2f Hz %u ms: %u of %u epochs measured, %u records outside COHERENT after it, "
+                 "final state %s", name, row.hz, row.epochs, r.epochs, kJitterEpochs, r.left_coherent,
+                 lnt::state_name(r.final_state));
+    check_figure(range_ratio <= kJitterRatioLimit,
+                 "loop ends %s %.2f Hz %u ms: range jitter %.3f of the floating-point model's, limit %.2f", name,
+                 row.hz, row.epochs, range_ratio, kJitterRatioLimit);
+    check_figure(own_ratio <= kJitterRatioLimit,
+                 "loop ends %s %.2f Hz %u ms: %s jitter %.3f of the floating-point model's, limit %.2f", name,
+                 row.hz, row.epochs, row.loop == kEndsDll ? "code" : "carrier", own_ratio, kJitterRatioLimit);
+  }
+  note("loop ends: %u of %u rows missed", missed_rows, rows_run);
+  check_figure(rows_run != 0, "loop ends: no row run (LOOP_ENDS_ROW=%s)", only ? only : "");
+  bandwidths[p] = base;
+  profiles[p] = lnt::design_profile(base, gain);
+  program_profile(p);
+  bandwidths[lock_p] = saved_lock;
+  profiles[lock_p] = lnt::design_profile(saved_lock, lnt::dll_gain_pilot(4));
+  program_profile(lock_p);
+}
 
 // A mode 1 channel run from a handoff 485.6 Hz and 0.015 tick off, and the
 // same handoff again, on the same noise, after the channel has locked and
@@ -2166,7 +2331,10 @@ void Bench::scenario_run() {
   design_profiles();
   if (scenario != kScenarioLoop) {
     program_profiles();
-    if (scenario == kScenarioTarget3) {
+    if (scenario == kScenarioLoopEnds) {
+      set_seq_settings(0, kDwellPullIn, 0x2000, 0x2000, 0x1400);
+      test_loop_ends();
+    } else if (scenario == kScenarioTarget3) {
       // Thresholds low enough for 30 dB-Hz, where the 1 ms metrics sit near 0.5
       set_seq_settings(0, kDwellPullIn, 0x2000, 0x2000, 0x1400);
       test_range();
@@ -2197,8 +2365,8 @@ void Bench::scenario_run() {
 }
 
 const char *Bench::test_name() const {
-  static const char *const kNames[] = {"loop_unit", "pullin_unit", "target3_unit", "target4_unit"};
-  return kNames[scenario < 4 ? scenario : 0];
+  static const char *const kNames[] = {"loop_unit", "pullin_unit", "target3_unit", "target4_unit", "loopends_unit"};
+  return kNames[scenario < std::size(kNames) ? scenario : 0];
 }
 
 unsigned Bench::finish_report() {

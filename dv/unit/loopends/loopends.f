@@ -1,0 +1,2 @@
+-f dv/unit/loop/loop.f
+dv/unit/loopends/lnt_loopends_tb.sv
