@@ -2,6 +2,7 @@
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
+#include <random>
 #include <string>
 #include <vector>
 
@@ -342,12 +343,70 @@ void word_table() {
   }
 }
 
+// The DLL at 0.05 Hz and 1 ms with white noise on D (0.15 a record, about
+// 40 dB-Hz) and on the carrier word (100 LSB). The loop reference adds the
+// carrier aiding and the DLL word after rounding each, the floating-point
+// model rounds their sum once. A third loop in exact arithmetic rounds as the
+// reference does. The RMS code error of 3 s windows after 42 s shows how far
+// the rounding alone moves the ratio that the loop-end rows measure.
+void rounding_table() {
+  std::printf("DLL at 0.05 Hz and 1 ms with noise, code error RMS of 3 s windows, the reference's two roundings "
+              "against one rounding of their sum and against two roundings in exact arithmetic\n");
+  const double g = lnt::dll_gain_b1i(8);
+  const double w = 0.05 / 0.53;
+  const double k1 = 1.414 * w * g * lnt::kDllUnit;
+  const double k2 = w * w * kT0 * g * lnt::kDllUnit;
+  const lnt::Coef c1 = lnt::design_coef(k1);
+  const lnt::Coef c2 = lnt::design_coef(k2);
+  std::mt19937_64 draw(1);
+  std::normal_distribution<double> normal(0.0, 1.0);
+  const double carrier_word = 123456789.0;
+  const double rate = carrier_word / 770.0;
+  double e_ref = 0.01, e_once = 0.01, e_twice = 0.01;
+  int64_t u_ref = 0;
+  double u_once = 0.0, u_twice = 0.0;
+  const unsigned window = 3000;
+  for (unsigned block = 0; block < 20; ++block) {
+    double sq_ref = 0.0, sq_once = 0.0, sq_twice = 0.0;
+    for (unsigned k = 0; k < window; ++k) {
+      const double noise = 0.15 * normal(draw);
+      const double word = std::floor(carrier_word + 100.0 * normal(draw) + 0.5);
+      const double aiding = std::floor(word / 770.0 + 0.5);
+
+      const int32_t d_port = port(e_ref / g + noise, kTwo31);
+      u_ref += c2.apply(d_port);
+      const double rate_ref = aiding + double(round_word(u_ref + c1.apply(d_port)));
+
+      const double d_once = e_once / g + noise;
+      u_once += k2 * d_once / 2.0;
+      const double rate_once = std::floor(word / 770.0 + u_once + k1 * d_once / 2.0 + 0.5);
+
+      const double d_twice = e_twice / g + noise;
+      u_twice += k2 * d_twice / 2.0;
+      const double rate_twice = aiding + std::floor(u_twice + k1 * d_twice / 2.0 + 0.5);
+
+      e_ref += (rate - rate_ref) * kWordHz * kT0;
+      e_once += (rate - rate_once) * kWordHz * kT0;
+      e_twice += (rate - rate_twice) * kWordHz * kT0;
+      sq_ref += e_ref * e_ref;
+      sq_once += e_once * e_once;
+      sq_twice += e_twice * e_twice;
+    }
+    if (block < 14) continue;
+    std::printf("  window %2u: reference %.2e tick, one rounding %.2e tick (ratio %.3f), two roundings exact %.2e "
+                "tick (ratio %.3f)\n",
+                block, std::sqrt(sq_ref / window), std::sqrt(sq_once / window), std::sqrt(sq_ref / sq_once),
+                std::sqrt(sq_twice / window), std::sqrt(sq_ref / sq_twice));
+  }
+}
+
 }  // namespace
 
 int main() {
   quantization_table();
   drift_table();
   word_table();
+  rounding_table();
   if (failures != 0) {
     std::printf("FAIL: loop coefficients, %u row(s) missed\n", failures);
     return 1;
