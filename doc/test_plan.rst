@@ -140,8 +140,8 @@ Unit testbenches
 Only the hardest units get a bench of their own. Every bench below exists
 except the NCO bench, which is planned. code_mem_unit, seq_unit, handoff_unit,
 fll_unit, acq_unit, loop_unit and pullin_unit run in make test (acq_unit in one
-simulator only). target3_unit, target4_unit and the carrier study run from
-their own make targets, outside CI.
+simulator only). target3_unit, target4_unit, loopends_unit and the carrier
+study run from their own make targets, outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -197,6 +197,13 @@ their own make targets, outside CI.
      - The loop bench run for targets 3 and 4 (make target3, make target4),
        with the floating-point model on the same noise. Both are known issues,
        because the targets are not met (see Targets)
+   * - Loop-end bench (loopends_unit) and coefficient computation (loop_coef)
+     - The loop bench with one loop at a time at an end of its bandwidth
+       range in the COHERENT profile of a mode 5 channel (make loop-ends), run
+       as target 3 is. loop_coef computes the coefficients of the range ends
+       and runs each loop's low end for 20 minutes with the register
+       arithmetic against exact arithmetic. Both are described under Loop
+       bandwidth ranges below. A known issue, because 5 of the 12 rows miss
    * - Carrier study (carrier_study)
      - The carrier table and dither: the parked-carrier bias of each candidate
        table, and the 0 Hz rows of target 3 through the bit-exact correlator
@@ -716,6 +723,10 @@ The cases of the earlier plan, with the bench or test that now holds each.
    * - lock_trials
      - target4_unit
      - Target 4, 200 trials in each of modes 3 and 5 (make target4; R9, R21)
+   * - loop_ends
+     - loopends_unit, loop_coef
+     - PLL, DLL and FLL bandwidths at the ends of their ranges at 1 and
+       20 ms (make loop-ends)
 
 
 Targets
@@ -790,6 +801,149 @@ is met yet.
        trials in mode 3, where PLL lock declared counts. Measured: 58 of 200
        in mode 5 and 173 of 200 in mode 3 (the floating-point model 57 and
        175), and 41 of 50 in pullin_unit (mode 3)
+
+
+Loop bandwidth ranges
+=====================
+
+The requirements give the PLL 1 to 40 Hz, the DLL 0.05 to 5 Hz and the FLL 1
+to 20 Hz. loopends_unit runs each loop at each end of its range, at 1 and
+20 ms, so twelve rows. A row starts a mode 5 channel as target 3 does, at
+45 dB-Hz next to the truth, and locks it on a 15 Hz second-order PLL. At
+COHERENT the signal drops to 40 dB-Hz, N moves to the row's length, and the
+COHERENT profile takes over: the target 3 coherent profile (a 10 Hz
+third-order PLL, a 1 Hz DLL, a 5 Hz subcarrier branch and no FLL) with the
+row's loop set to the row's bandwidth. The FLL rows use a second-order FLL, on
+e_fl at 1 ms and on e_f at 20 ms, where e_fl is not formed. The floating-point
+model runs beside the RTL on the same noise and takes the RTL's sequencer
+decisions.
+
+A row is measured over 3,000 epochs, after 200 epochs of COHERENT or 2/B
+seconds, whichever is longer, so that a 0.05 Hz DLL gets 40,000 epochs to
+settle. It passes when the channel stays in COHERENT throughout and two RMS
+ratios against the model are at most 1.10: the range jitter (the combined
+delay, as in target 3) and the jitter of the loop under test (the B1C carrier
+phase for the PLL and FLL rows, the code delay for the DLL rows). Every row is
+printed, with MISS before a missed one. LOOP_ENDS_ROW=k runs row k alone.
+
+We lock on a second-order PLL because the frequency-rate state of a
+third-order LOCK profile carries the wide loop's noise into COHERENT. With the
+15 Hz third-order LOCK profile of target 3, the 1 Hz PLL row lost lock within
+300 epochs of COHERENT, in the RTL and the model alike.
+
+Measured at seed 1 (make loop-ends), loop under test and range ratios:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 10 10 14 14 38
+
+   * - Loop
+     - B (Hz)
+     - N (ms)
+     - Loop ratio
+     - Range ratio
+     - Outcome
+   * - PLL
+     - 1
+     - 1
+     - 0.997
+     - 0.997
+     - Passes
+   * - PLL
+     - 1
+     - 20
+     - 0.987
+     - 0.988
+     - Passes
+   * - PLL
+     - 40
+     - 1
+     - 1.000
+     - 1.000
+     - Passes
+   * - PLL
+     - 40
+     - 20
+     - 0.928
+     - 1.153
+     - Lost lock after 760 epochs, the model too. B T is 0.8, past the
+       stability of the discrete loop
+   * - DLL
+     - 0.05
+     - 1
+     - 1.206
+     - 1.012
+     - Missed: COHERENT held, right chip throughout, code jitter 0.0220
+       tick against the model's 0.0182
+   * - DLL
+     - 0.05
+     - 20
+     - 0.974
+     - 0.999
+     - Passes
+   * - DLL
+     - 5
+     - 1
+     - 0.999
+     - 1.000
+     - Passes
+   * - DLL
+     - 5
+     - 20
+     - 0.998
+     - 1.001
+     - Passes
+   * - FLL
+     - 1
+     - 1
+     - 1.000
+     - 1.000
+     - Passes
+   * - FLL
+     - 1
+     - 20
+     - none
+     - none
+     - Lost lock before the measurement, the model too
+   * - FLL
+     - 20
+     - 1
+     - 1.000
+     - 0.999
+     - Lost lock after 206 epochs, the model too
+   * - FLL
+     - 20
+     - 20
+     - none
+     - none
+     - Lost lock before the measurement, the model too
+
+The FLL rows fail on discriminator noise. e_f measures the phase advance
+over half an epoch whatever N is, so at 40 dB-Hz a 1 Hz FLL on it moves the
+carrier word by several hertz, which a 10 Hz PLL cannot absorb, and at 20 ms
+there is no e_fl to use instead. A 20 Hz FLL on e_fl is too noisy at 1 ms for
+the same reason. The DLL row at 0.05 Hz and 1 ms is the only one where the
+RTL and the model part. The RTL matches the loop reference bit for bit there
+as everywhere, and the reference forms the code word from the carrier aiding
+and the DLL word rounded on their own, up to one LSB per update, where the
+model rounds their sum once. loop_coef runs a linear 0.05 Hz DLL with the
+same noise in both arithmetics: the ratio of the RMS of 3 s windows moves
+between 0.62 and 1.11 from window to window with the two roundings, and
+stays at 1.000 when the exact loop rounds as the reference does. The bench's code error of about 0.02 tick is
+far above the thermal 0.0012 tick, and its source was not traced further.
+
+loop_coef also shows that the coefficient formats hold the smallest
+coefficients. Every coefficient of the range ends has a full 24-bit mantissa
+and a relative error of at most 1e-7. Over 20 minutes of noise-free closed
+loop at 1 and 20 ms, the register arithmetic leaves a bias against exact
+arithmetic of at most 2.2e-7 tick for the 0.05 Hz DLL, 8.9e-7 cycle for the
+1 Hz PLL and 2.3e-7 Hz for the 1 Hz FLL, each under 1% of that loop's jitter
+at 50 dB-Hz, which is the pass rule. Without the loop, the truncation of
+the products alone would drift the PLL's phase by 312 cycles in that time,
+so it is the loop that holds the bias down, and it does so at these gains.
+With the code word rounded to whole LSBs, the 0.05 Hz DLL settles on the
+rounding edge, with a code error of 5e-6 tick at 1 ms and 1.2e-4 tick at
+20 ms in both arithmetics.
 
 
 Invariants and corner cases
@@ -972,9 +1126,9 @@ Runs
    * - full-load
      - full_load, targets 1 and 2, in both simulators
      - Outside CI
-   * - target3, target4, carrier-study
-     - The target 3 and 4 measurements on the loop bench, and the carrier
-       study
+   * - target3, target4, loop-ends, carrier-study
+     - The target 3 and 4 measurements and the loop-end rows on the loop
+       bench, the coefficient computation, and the carrier study
      - Outside CI
    * - elab
      - Synthesis reads the whole design and must find no unintended latch,

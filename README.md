@@ -59,7 +59,7 @@ system memory.
 | `include/lnt_regs.h` | register header for software, used by the testbench |
 | `dv/model/` | C++ transaction-level model: seeded codes, composite B1 synthesizer, front-end quantizer, sample-path model, the bit-exact integer model of the correlator path, the loop models (correlator outputs, discriminator reference, integer and floating-point loops), the sequencer reference, the acquisition model and the record formatter |
 | `dv/tb/` | top-level testbench (thin SystemVerilog driver, C++ test sequencing over DPI-C, AXI4 memory model with stalls and error responses), test list `dv/tb/tests.txt` |
-| `dv/unit/` | unit testbenches: `code_mem`, `seq` (the sequencer alone), `handoff` (the handoff arithmetic and start path), `fll` (the FLL sums and the one-epoch discriminator), `acq` (the acquisition engine), `loop`, `pullin`, `target3`, `target4` (the loop path in closed loop with model correlator outputs), and `carrier` (the carrier table study) |
+| `dv/unit/` | unit testbenches: `code_mem`, `seq` (the sequencer alone), `handoff` (the handoff arithmetic and start path), `fll` (the FLL sums and the one-epoch discriminator), `acq` (the acquisition engine), `loop`, `pullin`, `target3`, `target4`, `loopends` (the loop path in closed loop with model correlator outputs; `loopends` also holds the coefficient computation of the bandwidth range ends), and `carrier` (the carrier table study) |
 | `dv/mutants/` | the mutant table (deliberate test bugs) and its draw, run and proof scripts |
 | `dv/formal/` | the formal harness of the slot scheduler's exactly-once delivery |
 | `dv/cov/` | the coverage settings, the report script, the list of uncovered lines and branches with their reasons, and the covergroup bins |
@@ -97,6 +97,7 @@ so the mutant rows start early beside the tests.
 | `coverage` | Verilator line, branch and covergroup coverage of the RTL over the tests of `make test` and the unit benches, with a report per unit; outside CI |
 | `formal` | the SymbiYosys proofs in `dv/formal` |
 | `target3`, `target4` | targets 3 and 4 of the requirements on the loop-path testbench, outside CI |
+| `loop-ends` | the loop coefficients at the ends of the bandwidth ranges and their drift over 20 minutes, then each loop at both ends of its range on the loop-path testbench, outside CI |
 | `carrier-study` | the carrier table's parked bias and the 0 Hz rows of target 3 through the bit-exact correlators, outside CI |
 | `synth` | full-size synthesis of `lnt_top` for ASAP7 at the slow corner, 400 MHz core and 40 MHz sample clocks, with the RAM wrappers mapped to the fakeram7 and fakeregfile macros; summary in `build/synth/summary.txt` (commands in `tools/`) |
 | `ram-views` | the macro view of the RAM wrappers against their flop model, in both simulators |
@@ -127,6 +128,8 @@ lnt_dump, lnt_disc, lnt_loop or lnt_chan_seq.
 | loop path: 24 records presented in the same cycle are all committed within 1,303 core cycles (the limit is 10,000); lnt_disc takes 16 cycles per record and lnt_loop 51 to 54 | `make test` (loop_unit) |
 | target 4 (at least 95% of 200 trials in coherent lock within 400 epochs from 500 Hz and half a tick at 40 dB-Hz): mode 3 173 of 200 (86.5%, median 190 epochs), mode 5 58 of 200 reach COHERENT (29.0%); the floating-point model 175 and 57. 41 of 50 in pullin_unit (mode 3) | `make target4`, `make test` (pullin_unit) |
 | target 3 (range jitter within 10% of the floating-point model): RTL to model RMS ratio 0.997 to 1.017 at 40 and 50 dB-Hz for 1, 5 and 20 ms and at 30 dB-Hz for 5 and 20 ms; at 30 dB-Hz and 1 ms both lose the subcarrier chip. The right subcarrier chip in 10,000 of 10,000 epochs at 45 dB-Hz (target 99.9%) | `make target3` |
+| loop bandwidths at the ends of their ranges, one loop at a time in the COHERENT profile of a mode 5 channel at 40 dB-Hz, at 1 and 20 ms, against the floating-point loops on the same noise: 7 of 12 rows hold COHERENT with the jitter of the loop under test at 0.974 to 1.000 of the model's and the range jitter at 0.988 to 1.001 (PLL 1 Hz at both lengths, PLL 40 Hz at 1 ms, DLL 0.05 Hz at 20 ms, DLL 5 Hz at both, FLL 1 Hz at 1 ms). Missed: PLL 40 Hz at 20 ms, the FLL at 20 ms at both ends and at 20 Hz at 1 ms lose lock, the model too; DLL 0.05 Hz at 1 ms holds COHERENT but its code jitter is 1.206 of the model's (limit 1.10) | `make loop-ends` |
+| coefficients at the ends of the bandwidth ranges: every mantissa uses its 24 bits, with a relative error of at most 1.0e-7. Over 20 minutes of noise-free closed loop the register arithmetic leaves a bias of 2.2e-7 tick (DLL 0.05 Hz), 3.0e-7 cycle at 1 ms and 8.9e-7 cycle at 20 ms (PLL 1 Hz) and 2.3e-7 Hz (FLL 1 Hz) against exact arithmetic, each under 1% of that loop's jitter at 50 dB-Hz | `make loop-ends` |
 | target 3 at 0 Hz apparent B1C Doppler through the bit-exact correlators, against an exact wipe-off: RMS ratio 1.03 at 40 dB-Hz and 1 ms, 1.07 at 5 ms, 1.10 at 20 ms, 1.36 at 50 dB-Hz and 1 ms (target 1.10); parked-carrier bias at most 0.002 cycle | `make carrier-study` |
 | ranges at their ends: legacy B1I tracked at +49.9 kHz and -49.9 kHz moving outward at 300 Hz/s, every record bit-exact (b1i_doppler_ends); B1I and B1C searches at the edge bins of a plus or minus 50 kHz grid, every result matching the model (acq_edge_bins); tracking at 1/16 chip and at the largest E-L spacing of both codes (spacing_track, review case R14); samples of 2 to 8 bits in both formats through the correlators, 42 integrations bit-exact (corr_smp_formats). Each passed in the simulator on the RTL of the previous landing | `make test-long` |
 | joint mode at 0 Hz apparent B1C Doppler in closed loop (review case S1): COHERENT 73 epochs after the start, mean combined-delay error -0.004 T_s over 54 records (limit T_s/32), every record bit-exact; 49.5 million core cycles | `make test-long` (zero_doppler_loop) |
@@ -160,7 +163,9 @@ lnt_dump, lnt_disc, lnt_loop or lnt_chan_seq.
 | The delivery proof of the slot scheduler is not decided, so `make formal` fails; CI runs the decided proof of the start write only | a 38-minute proof run did not end; the bounded check passed to depth 24. There is no parameter for a smaller scheduler |
 | `make coverage` fails: 46 of 147 cover points are unhit without a reason, and the coverage run covered only 19 of the 39 top-level tests of make test | the run did not finish in the time; the reasons in `dv/cov/exclusions.txt` speak of that set |
 | M010 stays waived as equivalent by inspection | its proof with a harness of its own ran out of its 900 s |
-| The loop bandwidths at the ends of their ranges (PLL 1 and 40 Hz, DLL 0.05 and 5 Hz, FLL 1 and 20 Hz at N = 1 and 20), joint mode at plus or minus 49.9 kHz, and CHIP_UNDERRUN at the top level are not tested | not reached; the refill of the prefetch buffers has the SRAM port first, so no event at the ports causes an underrun |
+| Five of the twelve loop-end rows are missed (`make loop-ends`, `loopends_unit` in `dv/known_issues.txt`): a 40 Hz PLL at 20 ms, a second-order FLL at 20 ms (on e_f) at 1 and at 20 Hz, and a 20 Hz FLL at 1 ms (on e_fl) lose lock, in the RTL and the floating-point model alike; a 0.05 Hz DLL at 1 ms keeps COHERENT and the right subcarrier chip, but its code jitter is 1.206 of the model's | a 40 Hz PLL at 20 ms has B T = 0.8, past the stability of the discrete loop. e_f is a discriminator over half-epochs whatever N is, so its noise at 40 dB-Hz moves the carrier word more than a 10 Hz PLL can hold, and at 20 ms e_fl is not formed. The loop reference computes the code word from two parts rounded on their own (carrier aiding and DLL), the floating-point model rounds their sum once. In a linear 0.05 Hz DLL with the same noise in both, that alone puts the ratio of their 3 s RMS between 0.62 and 1.11 from one window to the next, and at 1.000 when the exact loop rounds as the reference does; the bench's code error (0.018 to 0.022 tick, far above the thermal 0.0012 tick) was not traced further |
+| A switch from a third-order LOCK profile to a 1 Hz PLL in the COHERENT profile loses lock within 300 epochs at 40 dB-Hz, in the RTL and the floating-point model alike | the frequency-rate state a keeps the noise of the wide loop; the loop-end rows lock on a second-order PLL (a stays 0) for that reason |
+| Joint mode at plus or minus 49.9 kHz and CHIP_UNDERRUN at the top level are not tested | not reached; the refill of the prefetch buffers has the SRAM port first, so no event at the ports causes an underrun |
 | B1C data symbol records do not appear in full_load | the specification forms them in mode 4 only, and full_load runs every channel in joint mode |
 | The synthesis, layout and netlist figures are of the RTL before this landing | the landing changes lnt_regs, lnt_code_mem, lnt_dma and lnt_acq_align; the layouts took about 20 minutes and the full synthesis several, and were not rerun |
 | Synthesis slack varies by about 100 ps between runs of changed logic | two runs of one tree gave the same netlist, but a path untouched by a change moved from 326 to -73 ps between runs with changes elsewhere |
