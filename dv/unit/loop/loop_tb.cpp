@@ -167,6 +167,12 @@ constexpr LoopEndsRow kLoopEndsRows[] = {
     {kEndsFll, 1.0, 1},  {kEndsFll, 1.0, 20},  {kEndsFll, 20.0, 1}, {kEndsFll, 20.0, 20},
 };
 
+// Target 3's row at 30 dB-Hz and 1 ms with the weak-signal setting, run after
+// the loop-end rows as row 12
+constexpr double kWeakCn0 = 30.0;
+constexpr unsigned kWeakRow = std::size(kLoopEndsRows);
+constexpr unsigned kWeakLossCount = 200;
+
 // Epochs of COHERENT before a loop-end row is measured: at least those of
 // target 3, and 2/B s, about 2.7 time constants of a second-order loop of
 // bandwidth B, so that the narrow loops have left the state of the LOCK
@@ -1174,6 +1180,7 @@ struct Bench {
                  unsigned coherent_profile = 7);
   void test_range();
   void test_loop_ends();
+  void test_weak_signal();
   void scenario_run();
   unsigned finish_report();
   const char *test_name() const;
@@ -1875,6 +1882,7 @@ uint64_t watchdog_cycles() {
     for (const LoopEndsRow &row : kLoopEndsRows) {
       epochs += 2000 + loop_ends_settle(row) + kJitterEpochs + 20 * kLoopEndsLeaveLimit;
     }
+    epochs += 2000 + kCoherentSettle + kJitterEpochs + 20 * kLoopEndsLeaveLimit;
     return kWatchdogBase + kWatchdogPerEpoch * epochs;
   }
   return kWatchdogBase + kWatchdogPerTrial * pull_in_trial_count();
@@ -2158,6 +2166,7 @@ void Bench::test_loop_ends() {
        base.pll_hz, base.dll_hz, base.sc_hz, kLoopEndsCn0, kRightChipCn0, lock.pll_hz, kJitterEpochs,
        kCoherentSettle);
   const char *only = std::getenv("LOOP_ENDS_ROW");
+  if (only && unsigned(std::atoi(only)) == kWeakRow) return;
   unsigned missed_rows = 0;
   unsigned rows_run = 0;
   for (unsigned k = 0; k < std::size(kLoopEndsRows); ++k) {
@@ -2231,6 +2240,51 @@ void Bench::test_loop_ends() {
   bandwidths[lock_p] = saved_lock;
   profiles[lock_p] = lnt::design_profile(saved_lock, lnt::dll_gain_pilot(4));
   program_profile(lock_p);
+}
+
+// Target 3 at 30 dB-Hz and 1 ms. On target 3's setting the 1 ms lock metrics
+// there fall below their thresholds for runs of over SEQ_LOSS_COUNT (20)
+// epochs, so the channel goes to REACQ about 100 epochs into the measurement,
+// in the RTL and the floating-point model alike. The weak-signal setting keeps
+// target 3's bandwidths and thresholds and holds a loss for 200 epochs. With
+// that count, a 2 Hz subcarrier branch and a 0.1 Hz DLL held COHERENT too, but
+// the narrow DLL left the right subcarrier chip in the transient it inherits
+// from the 1 Hz DLL of the LOCK profile, so the bandwidths stay.
+void Bench::test_weak_signal() {
+  const char *only = std::getenv("LOOP_ENDS_ROW");
+  if (only && unsigned(std::atoi(only)) != kWeakRow) return;
+  note("weak-signal setting: target 3 at %.0f dB-Hz and 1 ms with SEQ_LOSS_COUNT %u instead of %u",
+       kWeakCn0, kWeakLossCount, seq_settings.loss_count);
+  const lnt::SeqSettings saved = seq_settings;
+  set_dwells(saved.dwell_pll, kWeakLossCount, saved.dwell_sc, saved.ambig_epochs, saved.fallback_dwell);
+  JitterResult r;
+  range_run(kWeakCn0, 1, kJitterEpochs, r);
+  set_dwells(saved.dwell_pll, saved.loss_count, saved.dwell_sc, saved.ambig_epochs, saved.fallback_dwell);
+  if (!r.coherent || r.samples == 0) {
+    note("MISS row %2u weak signal %.0f dB-Hz 1 ms: COHERENT not held to the measurement (state %s)", kWeakRow,
+         kWeakCn0, lnt::state_name(r.final_state));
+    check_figure(false, "weak signal %.0f dB-Hz 1 ms: COHERENT not held to the measurement (state %s)", kWeakCn0,
+                 lnt::state_name(r.final_state));
+    return;
+  }
+  const double rms = std::sqrt(r.sum_sq / r.samples);
+  const double twin = std::sqrt(r.twin_sum_sq / r.samples);
+  const double ratio = twin > 0.0 ? rms / twin : INFINITY;
+  const bool kept = r.left_coherent == 0 && r.epochs >= kJitterEpochs;
+  const bool hit = kept && ratio <= kJitterRatioLimit;
+  note("%srow %2u weak signal %.0f dB-Hz 1 ms: range RMS %.4f T_s (%.3f m, bias %+.4f T_s), model %.4f T_s "
+       "(%.3f m, bias %+.4f T_s), ratio %.3f (limit %.2f); code RMS %.4f tick, model %.4f; right subcarrier chip "
+       "in %.1f%% of the epochs; %u dumps over %u epochs%s",
+       hit ? "" : "MISS ", kWeakRow, kWeakCn0, rms, rms * kMetresPerTs, r.sum / r.samples, twin,
+       twin * kMetresPerTs, r.twin_sum / r.samples, ratio, kJitterRatioLimit, std::sqrt(r.code_sum_sq / r.samples),
+       std::sqrt(r.twin_code_sum_sq / r.samples), r.epochs ? 100.0 * r.right_chip / r.epochs : 0.0, r.samples,
+       r.epochs, kept ? "" : ", left COHERENT");
+  check_figure(kept,
+               "weak signal %.0f dB-Hz 1 ms: %u of %u epochs measured, %u records outside COHERENT after it, final "
+               "state %s", kWeakCn0, r.epochs, kJitterEpochs, r.left_coherent, lnt::state_name(r.final_state));
+  check_figure(ratio <= kJitterRatioLimit,
+               "weak signal %.0f dB-Hz 1 ms: range jitter %.3f of the floating-point model's, limit %.2f", kWeakCn0,
+               ratio, kJitterRatioLimit);
 }
 
 // A mode 1 channel run from a handoff 485.6 Hz and 0.015 tick off, and the
@@ -2334,6 +2388,7 @@ void Bench::scenario_run() {
     if (scenario == kScenarioLoopEnds) {
       set_seq_settings(0, kDwellPullIn, 0x2000, 0x2000, 0x1400);
       test_loop_ends();
+      test_weak_signal();
     } else if (scenario == kScenarioTarget3) {
       // Thresholds low enough for 30 dB-Hz, where the 1 ms metrics sit near 0.5
       set_seq_settings(0, kDwellPullIn, 0x2000, 0x2000, 0x1400);
