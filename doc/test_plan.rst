@@ -789,8 +789,8 @@ is met yet.
        5 and 20 ms. At 30 dB-Hz and 1 ms the channel goes to REACQ on
        target 3's setting, so target3_unit does not measure that row. With
        the weak-signal setting of Loop bandwidth ranges (SEQ_LOSS_COUNT
-       200), loopends_unit measures it at 0.999, with the right chip in
-       60.3% of the epochs in the RTL and the model alike. The right
+       200), loopends_unit measures it at 1.018, with the right chip in
+       65.0% of the epochs in the RTL and the model alike. The right
        chip in 10,000 of 10,000 epochs. At 0 Hz apparent B1C Doppler the
        carrier study gives 1.03 to 1.10 at 40 dB-Hz and 1.36 at 50 dB-Hz
        and 1 ms, against at most 1.10
@@ -827,8 +827,10 @@ settle. It passes when the channel stays in COHERENT throughout and two RMS
 ratios against the model are at most 1.10: the range jitter (the combined
 delay, as in target 3) and the jitter of the loop under test (the B1C carrier
 phase for the PLL and FLL rows, the code delay for the DLL rows). Every row is
-printed, with MISS before a missed one. LOOP_ENDS_ROW=k runs row k alone,
-and row 12 is target 3's weak-signal row below.
+printed, with MISS before a missed one. Row 12 is target 3's weak-signal row
+below. LOOP_ENDS_ROW=k runs row k alone, on the signal draw that the full run
+gives its first row, so its figures differ from those of row k in the full
+run.
 
 We lock on a second-order PLL because the frequency-rate state of a
 third-order LOCK profile carries the wide loop's noise into COHERENT. With the
@@ -975,12 +977,14 @@ on a new draw of the signal:
        DLL of the LOCK profile
 
 The weak-signal setting is therefore target 3's bandwidths and thresholds
-with SEQ_LOSS_COUNT at 200. Row 12 measured with it: the channel holds
-COHERENT over the 3,000 epochs and the range jitter is 0.999 of the model's
-(0.639 T_s against 0.640 T_s), which meets the 10% rule. The range itself is
-poor: the code error is 0.037 tick RMS, about T_s/2, so the combined delay
-takes the right subcarrier chip in only 60.3% of the epochs, with a bias of
-+0.41 T_s, in the RTL and the model alike. The floating-point model in this
+with SEQ_LOSS_COUNT at 200. Row 12 measured with it in the full run: the
+channel holds COHERENT over the 3,000 epochs and the range jitter is 1.018 of
+the model's (0.570 T_s against 0.560 T_s), which meets the 10% rule. The
+range itself is poor: the code error is 0.032 tick RMS, close to T_s/2
+(0.036 tick), so the combined delay takes the right subcarrier chip in only
+65.0% of the epochs, with a bias of +0.34 T_s, in the RTL and the model
+alike. Run alone on another draw, the row gave 0.999 and the right chip in
+60.3% of the epochs. The floating-point model in this
 row takes the RTL's sequencer decisions, so its own lock decisions at
 30 dB-Hz were not run.
 

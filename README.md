@@ -128,7 +128,7 @@ lnt_dump, lnt_disc, lnt_loop or lnt_chan_seq.
 | loop path: 24 records presented in the same cycle are all committed within 1,303 core cycles (the limit is 10,000); lnt_disc takes 16 cycles per record and lnt_loop 51 to 54 | `make test` (loop_unit) |
 | target 4 (at least 95% of 200 trials in coherent lock within 400 epochs from 500 Hz and half a tick at 40 dB-Hz): mode 3 173 of 200 (86.5%, median 190 epochs), mode 5 58 of 200 reach COHERENT (29.0%); the floating-point model 175 and 57. 41 of 50 in pullin_unit (mode 3) | `make target4`, `make test` (pullin_unit) |
 | target 3 (range jitter within 10% of the floating-point model): RTL to model RMS ratio 0.997 to 1.017 at 40 and 50 dB-Hz for 1, 5 and 20 ms and at 30 dB-Hz for 5 and 20 ms; at 30 dB-Hz and 1 ms both lose the subcarrier chip. The right subcarrier chip in 10,000 of 10,000 epochs at 45 dB-Hz (target 99.9%) | `make target3` |
-| target 3 at 30 dB-Hz and 1 ms with a weak-signal setting (target 3's bandwidths and thresholds, SEQ_LOSS_COUNT 200 instead of 20): COHERENT held over 3,000 epochs, range jitter 0.999 of the floating-point model's (0.639 against 0.640 T_s). The code error of 0.037 tick RMS is about T_s/2, so the right subcarrier chip is taken in only 60.3% of the epochs, with a bias of +0.41 T_s, in the RTL and the model alike | `make loop-ends` (row 12) |
+| target 3 at 30 dB-Hz and 1 ms with a weak-signal setting (target 3's bandwidths and thresholds, SEQ_LOSS_COUNT 200 instead of 20): COHERENT held over 3,000 epochs, range jitter 1.018 of the floating-point model's (0.570 against 0.560 T_s). The code error of 0.032 tick RMS is close to T_s/2 (0.036 tick), so the right subcarrier chip is taken in only 65.0% of the epochs, with a bias of +0.34 T_s, in the RTL and the model alike | `make loop-ends` (row 12) |
 | loop bandwidths at the ends of their ranges, one loop at a time in the COHERENT profile of a mode 5 channel at 40 dB-Hz, at 1 and 20 ms, against the floating-point loops on the same noise: 7 of 12 rows hold COHERENT with the jitter of the loop under test at 0.974 to 1.000 of the model's and the range jitter at 0.988 to 1.001 (PLL 1 Hz at both lengths, PLL 40 Hz at 1 ms, DLL 0.05 Hz at 20 ms, DLL 5 Hz at both, FLL 1 Hz at 1 ms). Missed: PLL 40 Hz at 20 ms, the FLL at 20 ms at both ends and at 20 Hz at 1 ms lose lock, the model too; DLL 0.05 Hz at 1 ms holds COHERENT but its code jitter is 1.206 of the model's (limit 1.10) | `make loop-ends` |
 | coefficients at the ends of the bandwidth ranges: every mantissa uses its 24 bits, with a relative error of at most 1.0e-7. Over 20 minutes of noise-free closed loop the register arithmetic leaves a bias of 2.2e-7 tick (DLL 0.05 Hz), 3.0e-7 cycle at 1 ms and 8.9e-7 cycle at 20 ms (PLL 1 Hz) and 2.3e-7 Hz (FLL 1 Hz) against exact arithmetic, each under 1% of that loop's jitter at 50 dB-Hz | `make loop-ends` |
 | target 3 at 0 Hz apparent B1C Doppler through the bit-exact correlators, against an exact wipe-off: RMS ratio 1.03 at 40 dB-Hz and 1 ms, 1.07 at 5 ms, 1.10 at 20 ms, 1.36 at 50 dB-Hz and 1 ms (target 1.10); parked-carrier bias at most 0.002 cycle | `make carrier-study` |
@@ -154,7 +154,7 @@ lnt_dump, lnt_disc, lnt_loop or lnt_chan_seq.
 | issue | reason |
 |---|---|
 | Target 4 is not met: 86.5% in mode 3 and 29.0% in mode 5 against 95% (`make target4`, `pullin_unit` and `target4_unit` in `dv/known_issues.txt`) | Two loop structures have been tried. The present one (frequency-pull phase, FLL over early, prompt and late, one-epoch FLL, two code corrections) misses in mode 3 by PLLs that lock too late to hold SEQ_DWELL_PLL epochs in time. In mode 5 the PLL re-locks on P_C at PLL_LOCK, SC_LOCKED needs about 50 epochs, and the code error left by pull-in is above T_s/4 for AMBIGUITY. The floating-point model misses the same trials. The lock sequence of the plan is not built yet |
-| Target 3 is not met in two rows: at 30 dB-Hz and 1 ms the channel loses the subcarrier chip (the floating-point model too), and at 0 Hz apparent Doppler and 50 dB-Hz the carrier table's residual bias gives a ratio of 1.36 | on target 3's setting the channel goes to REACQ in that row, because the 1 ms lock metrics stay under their thresholds for over SEQ_LOSS_COUNT epochs. A loss count of 200 holds COHERENT and meets the ratio (`make loop-ends`, row 12), but the code jitter of the 1 Hz DLL leaves the wrong subcarrier chip in about 40% of the epochs, and a 0.1 Hz DLL drifts off with the transient it inherits from the LOCK profile; the second about 0.0005 cycle of table bias, which no 3-bit table with a uniform dither reached |
+| Target 3 is not met in two rows: at 30 dB-Hz and 1 ms the channel loses the subcarrier chip (the floating-point model too), and at 0 Hz apparent Doppler and 50 dB-Hz the carrier table's residual bias gives a ratio of 1.36 | on target 3's setting the channel goes to REACQ in that row, because the 1 ms lock metrics stay under their thresholds for over SEQ_LOSS_COUNT epochs. A loss count of 200 holds COHERENT and meets the ratio (`make loop-ends`, row 12), but the code jitter of the 1 Hz DLL leaves the wrong subcarrier chip in about a third of the epochs, and a 0.1 Hz DLL drifts off with the transient it inherits from the LOCK profile; the second about 0.0005 cycle of table bias, which no 3-bit table with a uniform dither reached |
 | The core clock misses 400 MHz by 56 ps at ideal clocks (64 endpoints) in the last synthesis of the landed RTL | the CORDIC iteration adders and the dump FLL products. Iterations split over two stages and a longer dump FLL pipeline brought a run to 5.2 ps short (1 endpoint, in lnt_dma) with 75 endpoints under 100 ps, but they change lnt_disc and lnt_dump and did not land, because the long tests could not be rerun on them. That tree also showed that the longer dump pipeline needs a symbol-queue reserve of 10 instead of 8: psum_loss overflowed the symbol queue with 8 |
 | The fixes for a loss of B1I power, for STALE_DROP at an ordinary loss of lock and for clearing CTRL.TRACK_EN did not land: joint_b1i_loss keeps SC_LOCKED and COHERENT after a 35 dB drop of B1I power, STALE_DROP can count one at an ordinary loss of lock, and clearing CTRL.TRACK_EN does not withdraw the requests of channels already stopped | each changes lnt_disc or lnt_chan_seq, and the long tests could not be rerun on them within the landing. The causes are known: the subcarrier lock metric is Jbar over Kbar, two B1I terms that fall together, and measured against the PLL prompt's signal power it clears SC_LOCKED 3 epochs after the drop on the loop bench; the sequencer's last request as it leaves tracking reaches lnt_loop after the stop has moved the generation on; TRACK_EN's fall stops only running and starting channels |
 | joint_coherent and joint_fallback are listed as failing | both failed when the host's register timing moved the start sample, which put the B1I replica phase at SC_ENABLE near the edge of the non-coherent subcarrier discriminator, where the tests' 10 Hz subcarrier branch could not hold SC_LOCKED in time. The tests now use a 25 Hz branch and joint_coherent_ci passes with it; neither long test has run to its end since |
