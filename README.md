@@ -59,7 +59,7 @@ system memory.
 | `include/lnt_regs.h` | register header for software, used by the testbench |
 | `dv/model/` | C++ transaction-level model: seeded codes, composite B1 synthesizer, front-end quantizer, sample-path model, the bit-exact integer model of the correlator path, the loop models (correlator outputs, discriminator reference, integer and floating-point loops), the sequencer reference, the acquisition model and the record formatter |
 | `dv/tb/` | top-level testbench (thin SystemVerilog driver, C++ test sequencing over DPI-C, AXI4 memory model with stalls and error responses), test list `dv/tb/tests.txt` |
-| `dv/unit/` | unit testbenches: `code_mem`, `seq` (the sequencer alone), `handoff` (the handoff arithmetic and start path), `fll` (the FLL sums and the one-epoch discriminator), `acq` (the acquisition engine), `loop`, `pullin`, `target3`, `target4` (the loop path in closed loop with model correlator outputs), and `carrier` (the carrier table study) |
+| `dv/unit/` | unit testbenches: `code_mem`, `seq` (the sequencer alone), `handoff` (the handoff arithmetic and start path), `fll` (the FLL sums and the one-epoch discriminator), `acq` (the acquisition engine), `loop`, `pullin`, `target3`, `target4`, `loopends` (the loop path in closed loop with model correlator outputs; `loopends` also holds the coefficient computation of the bandwidth range ends), and `carrier` (the carrier table study) |
 | `dv/mutants/` | the mutant table (deliberate test bugs) and its draw, run and proof scripts |
 | `dv/formal/` | the formal harness of the slot scheduler's exactly-once delivery |
 | `dv/cov/` | the coverage settings, the report script, the list of uncovered lines and branches with their reasons, and the covergroup bins |
@@ -99,6 +99,7 @@ top-level run faster.
 | `formal` | the SymbiYosys proofs in `dv/formal` |
 | `target3`, `target4` | targets 3 and 4 of the requirements on the loop-path testbench, outside CI |
 | `target4-model` | target 4 in the floating-point loop model with the lock sequence of `doc/lock_sequence.rst`: 200 trials in mode 5 and the same trials in modes 1 to 4, every miss and AMBIGUITY decision printed, outside CI |
+| `loop-ends` | the loop coefficients at the ends of the bandwidth ranges and their drift over 20 minutes, then each loop at both ends of its range on the loop-path testbench, outside CI |
 | `carrier-study` | the carrier table's parked bias and the 0 Hz rows of target 3 through the bit-exact correlators, outside CI |
 | `synth` | full-size synthesis of `lnt_top` for ASAP7 at the slow corner, 400 MHz core and 40 MHz sample clocks, with the RAM wrappers mapped to the fakeram7 and fakeregfile macros; summary in `build/synth/summary.txt` (commands in `tools/`) |
 | `ram-views` | the macro view of the RAM wrappers against their flop model, in both simulators |
@@ -132,6 +133,9 @@ lnt_dump, lnt_disc, lnt_loop or lnt_chan_seq.
 | target 4 (at least 95% of 200 trials in coherent lock within 400 epochs from 500 Hz and half a tick at 40 dB-Hz): mode 3 173 of 200 (86.5%, median 190 epochs), mode 5 58 of 200 reach COHERENT (29.0%); the floating-point model 175 and 57. 41 of 50 in pullin_unit (mode 3) | `make target4`, `make test` (pullin_unit) |
 | target 4 in the floating-point model with the lock sequence (the RTL does not follow it yet): mode 5 200 of 200 reach COHERENT within 400 epochs (median 197, 95th percentile 229), all 200 AMBIGUITY decisions on the right chip; PLL lock in modes 1 and 2 200 of 200, in modes 3 and 4 199 of 200 (median 120 to 143). The model test of each lock sequence review finding passes except L4, which does not reach lock at 30 dB-Hz | `make target4-model`, `make test` (model test_lock_model) |
 | target 3 (range jitter within 10% of the floating-point model): RTL to model RMS ratio 0.997 to 1.017 at 40 and 50 dB-Hz for 1, 5 and 20 ms and at 30 dB-Hz for 5 and 20 ms; at 30 dB-Hz and 1 ms both lose the subcarrier chip. The right subcarrier chip in 10,000 of 10,000 epochs at 45 dB-Hz (target 99.9%) | `make target3` |
+| target 3 at 30 dB-Hz and 1 ms with a weak-signal setting (target 3's bandwidths and thresholds, SEQ_LOSS_COUNT 200 instead of 20): COHERENT held over 3,000 epochs, range jitter 1.018 of the floating-point model's (0.570 against 0.560 T_s). The code error of 0.032 tick RMS is close to T_s/2 (0.036 tick), so the right subcarrier chip is taken in only 65.0% of the epochs, with a bias of +0.34 T_s, in the RTL and the model alike | `make loop-ends` (row 12) |
+| loop bandwidths at the ends of their ranges, one loop at a time in the COHERENT profile of a mode 5 channel at 40 dB-Hz, at 1 and 20 ms, against the floating-point loops on the same noise: 7 of 12 rows hold COHERENT with the jitter of the loop under test at 0.974 to 1.000 of the model's and the range jitter at 0.988 to 1.001 (PLL 1 Hz at both lengths, PLL 40 Hz at 1 ms, DLL 0.05 Hz at 20 ms, DLL 5 Hz at both, FLL 1 Hz at 1 ms). Missed: PLL 40 Hz at 20 ms, the FLL at 20 ms at both ends and at 20 Hz at 1 ms lose lock, the model too; DLL 0.05 Hz at 1 ms holds COHERENT but its code jitter is 1.206 of the model's (limit 1.10) | `make loop-ends` |
+| coefficients at the ends of the bandwidth ranges: every mantissa uses its 24 bits, with a relative error of at most 1.0e-7. Over 20 minutes of noise-free closed loop the register arithmetic leaves a bias of 2.2e-7 tick (DLL 0.05 Hz), 3.0e-7 cycle at 1 ms and 8.9e-7 cycle at 20 ms (PLL 1 Hz) and 2.3e-7 Hz (FLL 1 Hz) against exact arithmetic, each under 1% of that loop's jitter at 50 dB-Hz | `make loop-ends` |
 | target 3 at 0 Hz apparent B1C Doppler through the bit-exact correlators, against an exact wipe-off: RMS ratio 1.03 at 40 dB-Hz and 1 ms, 1.07 at 5 ms, 1.10 at 20 ms, 1.36 at 50 dB-Hz and 1 ms (target 1.10); parked-carrier bias at most 0.002 cycle | `make carrier-study` |
 | ranges at their ends: legacy B1I tracked at +49.9 kHz and -49.9 kHz moving outward at 300 Hz/s, every record bit-exact (b1i_doppler_ends); B1I and B1C searches at the edge bins of a plus or minus 50 kHz grid, every result matching the model (acq_edge_bins); tracking at 1/16 chip and at the largest E-L spacing of both codes (spacing_track, review case R14); samples of 2 to 8 bits in both formats through the correlators, 42 integrations bit-exact (corr_smp_formats). Each passed in the simulator on the RTL of the previous landing | `make test-long` |
 | joint mode at 0 Hz apparent B1C Doppler in closed loop (review case S1): COHERENT 73 epochs after the start, mean combined-delay error -0.004 T_s over 54 records (limit T_s/32), every record bit-exact; 49.5 million core cycles | `make test-long` (zero_doppler_loop) |
@@ -156,7 +160,7 @@ lnt_dump, lnt_disc, lnt_loop or lnt_chan_seq.
 |---|---|
 | Target 4 is not met: 86.5% in mode 3 and 29.0% in mode 5 against 95% (`make target4`, `pullin_unit` and `target4_unit` in `dv/known_issues.txt`) | Two loop structures have been tried. The present one (frequency-pull phase, FLL over early, prompt and late, one-epoch FLL, two code corrections) misses in mode 3 by PLLs that lock too late to hold SEQ_DWELL_PLL epochs in time. In mode 5 the PLL re-locks on P_C at PLL_LOCK, SC_LOCKED needs about 50 epochs, and the code error left by pull-in is above T_s/4 for AMBIGUITY. The floating-point model misses the same trials. The lock sequence of the plan is designed in the floating-point model (`doc/lock_sequence.rst`, 200 of 200 in mode 5 with `make target4-model`); the RTL of lnt_chan_seq, lnt_disc and lnt_loop does not follow it yet |
 | The lock sequence does not reach lock at 30 dB-Hz in the floating-point model (model test_lock_model, case L4, in `dv/known_issues.txt`) | its windows and AMBIGUITY limit scale with the C/N0 estimate, but the 40 Hz pull-in PLL on the 1 ms B1I prompt does not hold phase lock through two windows of 400 records within the PULL_IN bound. A pull-in profile chosen by C/N0 is not designed yet |
-| Target 3 is not met in two rows: at 30 dB-Hz and 1 ms the channel loses the subcarrier chip (the floating-point model too), and at 0 Hz apparent Doppler and 50 dB-Hz the carrier table's residual bias gives a ratio of 1.36 | the first needs a profile designed for 30 dB-Hz; the second about 0.0005 cycle of table bias, which no 3-bit table with a uniform dither reached |
+| Target 3 is not met in two rows: at 30 dB-Hz and 1 ms the channel loses the subcarrier chip (the floating-point model too), and at 0 Hz apparent Doppler and 50 dB-Hz the carrier table's residual bias gives a ratio of 1.36 | on target 3's setting the channel goes to REACQ in that row, because the 1 ms lock metrics stay under their thresholds for over SEQ_LOSS_COUNT epochs. A loss count of 200 holds COHERENT and meets the ratio (`make loop-ends`, row 12), but the code jitter of the 1 Hz DLL leaves the wrong subcarrier chip in about a third of the epochs, and a 0.1 Hz DLL drifts off with the transient it inherits from the LOCK profile; the second about 0.0005 cycle of table bias, which no 3-bit table with a uniform dither reached |
 | The core clock misses 400 MHz by 56 ps at ideal clocks (64 endpoints) in the last synthesis of the landed RTL | the CORDIC iteration adders and the dump FLL products. Iterations split over two stages and a longer dump FLL pipeline brought a run to 5.2 ps short (1 endpoint, in lnt_dma) with 75 endpoints under 100 ps, but they change lnt_disc and lnt_dump and did not land, because the long tests could not be rerun on them. That tree also showed that the longer dump pipeline needs a symbol-queue reserve of 10 instead of 8: psum_loss overflowed the symbol queue with 8 |
 | The fixes for a loss of B1I power, for STALE_DROP at an ordinary loss of lock and for clearing CTRL.TRACK_EN did not land: joint_b1i_loss keeps SC_LOCKED and COHERENT after a 35 dB drop of B1I power, STALE_DROP can count one at an ordinary loss of lock, and clearing CTRL.TRACK_EN does not withdraw the requests of channels already stopped | each changes lnt_disc or lnt_chan_seq, and the long tests could not be rerun on them within the landing. The causes are known: the subcarrier lock metric is Jbar over Kbar, two B1I terms that fall together, and measured against the PLL prompt's signal power it clears SC_LOCKED 3 epochs after the drop on the loop bench; the sequencer's last request as it leaves tracking reaches lnt_loop after the stop has moved the generation on; TRACK_EN's fall stops only running and starting channels |
 | joint_coherent and joint_fallback are listed as failing | both failed when the host's register timing moved the start sample, which put the B1I replica phase at SC_ENABLE near the edge of the non-coherent subcarrier discriminator, where the tests' 10 Hz subcarrier branch could not hold SC_LOCKED in time. The tests now use a 25 Hz branch and joint_coherent_ci passes with it; neither long test has run to its end since |
@@ -164,7 +168,9 @@ lnt_dump, lnt_disc, lnt_loop or lnt_chan_seq.
 | late_update fails: with lnt_dump's integration output held over two dumps of two closed-loop pilot channels, LATE_UPDATE counts 2 as expected, but the one-record-per-channel assertions of lnt_disc and lnt_chan_seq fail when a channel's two queued integrations follow each other, and one channel ends 60 Hz off | the dump queue allows 32 integrations, and a late update needs a backlog, but lnt_disc and lnt_chan_seq assume one integration of a channel in flight; the specification does not state that limit. Not fixed |
 | The long tests of `make test-long` were not run on this tree | a run on a tree with this landing's changes and the unlanded lnt_disc, lnt_dump and lnt_chan_seq changes did not finish in the time (the simulator ran at under 6,000 cycles a second beside the other work); acq_time passed in it and psum_loss failed on the symbol-queue reserve named above |
 | `make coverage` fails: 46 of 147 cover points are unhit without a reason, and the coverage run covered only 19 of the 39 top-level tests of make test | the run did not finish in the time; the reasons in `dv/cov/exclusions.txt` speak of that set |
-| The loop bandwidths at the ends of their ranges (PLL 1 and 40 Hz, DLL 0.05 and 5 Hz, FLL 1 and 20 Hz at N = 1 and 20), joint mode at plus or minus 49.9 kHz, and CHIP_UNDERRUN at the top level are not tested | not reached; the refill of the prefetch buffers has the SRAM port first, so no event at the ports causes an underrun |
+| Five of the twelve loop-end rows are missed (`make loop-ends`, `loopends_unit` in `dv/known_issues.txt`): a 40 Hz PLL at 20 ms, a second-order FLL at 20 ms (on e_f) at 1 and at 20 Hz, and a 20 Hz FLL at 1 ms (on e_fl) lose lock, in the RTL and the floating-point model alike; a 0.05 Hz DLL at 1 ms keeps COHERENT and the right subcarrier chip, but its code jitter is 1.206 of the model's | a 40 Hz PLL at 20 ms has B T = 0.8, past the stability of the discrete loop. e_f is a discriminator over half-epochs whatever N is, so its noise at 40 dB-Hz moves the carrier word more than a 10 Hz PLL can hold, and at 20 ms e_fl is not formed. The loop reference computes the code word from two parts rounded on their own (carrier aiding and DLL), the floating-point model rounds their sum once. In a linear 0.05 Hz DLL with the same noise in both, that alone puts the ratio of their 3 s RMS between 0.62 and 1.11 from one window to the next, and at 1.000 when the exact loop rounds as the reference does; the bench's code error (0.018 to 0.022 tick, far above the thermal 0.0012 tick) was not traced further |
+| A switch from a third-order LOCK profile to a 1 Hz PLL in the COHERENT profile loses lock within 300 epochs at 40 dB-Hz, in the RTL and the floating-point model alike | the frequency-rate state a keeps the noise of the wide loop; the loop-end rows lock on a second-order PLL (a stays 0) for that reason |
+| Joint mode at plus or minus 49.9 kHz and CHIP_UNDERRUN at the top level are not tested | not reached; the refill of the prefetch buffers has the SRAM port first, so no event at the ports causes an underrun |
 | B1C data symbol records do not appear in full_load | the specification forms them in mode 4 only, and full_load runs every channel in joint mode |
 | The synthesis, layout and netlist figures are of the RTL before this landing | the landing changes lnt_regs, lnt_code_mem, lnt_dma and lnt_acq_align; the layouts took about 20 minutes and the full synthesis several, and were not rerun |
 | Synthesis slack varies by about 100 ps between runs of changed logic | two runs of one tree gave the same netlist, but a path untouched by a change moved from 326 to -73 ps between runs with changes elsewhere |
