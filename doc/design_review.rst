@@ -4,8 +4,9 @@ Design review
 
 Each row is a failing case found when the plan was reviewed (R1 to R21), in
 a second review of its later rules (S1 to S6) and in a review of the lock
-sequence (L1 to L5), with its fix and the test or run that covers it. Rows marked "not built yet" name tests planned in the test
-plan.
+sequence (L1 to L5), with its fix and the test or run that covers it. Rows
+marked "not built yet" name tests planned in the test plan. Faults that the
+closed-loop tests found in the built design follow in a table of their own.
 
 .. list-table::
    :header-rows: 1
@@ -169,9 +170,11 @@ plan.
      - seq_unit (a pending request per channel, taken in turn, cancelled on a
        stop), acq_unit (a channel left waiting while the queue is full),
        reacq_request (REQ_PENDING and CHAN_EVENT at the top level with the
-       queue full). acq_reacq_all (make test-long) loses lock on all 24
-       channels at once at the top level; it has not run to its end with its
-       present pull-in
+       queue full), acq_reacq_all (make test-long: all 24 channels lose
+       their signal together behind four host requests and are handed off
+       again in turn, every request served once, 117.8 million core cycles in
+       the simulator), acq_reacq_all_queue (make test-long: the same from
+       PLL lock, with the queue full)
    * - R16. A secondary-code SRAM of 65,536 bits holds 36 pilot secondary codes,
        fewer than the 63 PRNs.
      - Minor
@@ -335,3 +338,53 @@ plan.
        at one dump, and the record before the step lands is left out.
      - test_lock_model L5 (pilot offset swept over the half cycle, carrier
        and subcarrier errors printed after the step)
+   * - L0. The lock sequence of the first plan reached COHERENT in 29% of
+       the target 4 trials, and the floating-point model missed the same
+       trials.
+     - Serious
+     - The sequence is redesigned (doc/lock_sequence.rst): every state ends
+       on a convergence test, the PLL moves to the pilot prompt by a measured
+       carrier phase step, and AMBIGUITY decides on the code estimate's
+       standard error. The floating-point model follows it; the RTL does not
+       yet.
+     - make target4-model (200 of 200 in mode 5 in the model); make target4
+       on the RTL is still on the first sequence
+
+
+Faults found in closed-loop testing
+===================================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 9 33 24
+
+   * - Case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - B1I power loss. The subcarrier lock metric Jbar / Kbar divided the
+       in-phase B1I prompt power by the whole B1I prompt power, two terms
+       that fall together, so after a 35 dB drop of B1I power SC_LOCKED held
+       for about 23 epochs and the channel stayed in COHERENT.
+     - Serious
+     - The metric is Jbar / (Pbar - Nbar), the in-phase B1I power against
+       the PLL prompt's signal power, which does not follow B1I.
+     - loop_unit (SC_LOCKED clear within SEQ_LOSS_COUNT epochs of the drop,
+       FALLBACK with SC_LOSS, the retry back to COHERENT), joint_b1i_loss
+       and joint_fallback (make test-long, at the top level, with the drop
+       checked in the dump records)
+   * - Stop record. The sequencer's request for the record with which a
+       channel leaves tracking reached lnt_loop after the stop had moved the
+       generation on, so STALE_DROP counted one at an ordinary loss of lock.
+     - Minor
+     - The record that stops its channel leaves the queues without a loop
+       request.
+     - seq_unit, loss_track_off (24 losses of lock under loop load, STALE_DROP
+       0)
+   * - TRACK_EN. Clearing CTRL.TRACK_EN stopped only running and starting
+       channels, so stopped channels kept their acquisition requests.
+     - Minor
+     - The falling edge of TRACK_EN acts as STOP on every channel and
+       withdraws every request.
+     - seq_unit, loss_track_off (with four requests queued and 20 pending,
+       every channel back in IDLE with no request)
