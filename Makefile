@@ -57,8 +57,8 @@ $(BUILD)/test/sim/epochs_change_queued.result $(BUILD)/test/sim/restart_in_fligh
 # in 450 s, loop_b1c_lock_ci 5.6 million in 280 to 420 s
 $(BUILD)/test/sim/full_load_ci.result $(BUILD)/test/sim/loop_b1c_lock_ci.result: TEST_TIMEOUT = 900
 
-# The joint run to COHERENT of make test: joint_coherent_fast, about 7 million
-# core cycles
+# The joint run to COHERENT of make test: joint_coherent_fast, 5.7 million core
+# cycles in 344 s of CPU
 $(BUILD)/test/sim/joint_coherent_fast.result: TEST_TIMEOUT = 1200
 
 # Unit benches that also link the C++ model

@@ -609,7 +609,9 @@ the place of the mode_sweep test of the earlier plan.
        pull-in and SEQ_DWELL_PLL, SEQ_DWELL_SC and SEQ_AMBIG_EPOCHS of 1. It
        ends once COHERENT has held 4 epochs with the pilot polarity confirmed,
        bounded at 30 epochs, and needs at least 10 dump and 8 measurement
-       records. Not run to its end yet
+       records. Passes: COHERENT 6.0 epochs after the start, the end after
+       13.1, 8 records in COHERENT with the combined delay within 0.0118 T_s
+       of the signal, 5.7 million core cycles
    * - joint_fallback
      - Mode 5 to COHERENT, then subcarrier loss by threshold, FALLBACK with
        SC_LOSS, a retry that times out, a retry back to COHERENT and no retry

@@ -122,7 +122,7 @@ lnt_dump, lnt_disc, lnt_loop or lnt_chan_seq.
 | targets 1 and 2: full_load runs 24 joint-mode channels in closed loop, beside a 201-bin B1C search, with the AXI4 write channels stalled for random spans of 1 to 800 cycles. The channels start up to 5 Hz and 0.05 tick off, are all in a subcarrier state (SC_ENABLE or later) before the measured 20.25 ms window and all in COHERENT by its end. Every loss and overflow counter reads 0, and 648 dump, 624 measurement and 24 B1I symbol records match the model bit for bit. The record FIFO peaked at 236 of its 1,024 words (DMA_FIFO_PEAK), which is the peak of this stimulus, not of the worst burst of review case R20. About 11 million core cycles, passed in the simulator | `make full-load` |
 | the same at CI length: full_load_ci measures a 2.25 ms window with all 24 channels in SC_ENABLE or AMBIGUITY (none yet in COHERENT), every counter 0 and every record bit-exact; recfifo_peak checks the peak register (492 words with both write channels held, held through the drain, 0 after a write on an empty FIFO) | `make test` |
 | joint mode from a host start to COHERENT with the combined delay checked against the signal: joint_coherent_ci (10 Hz and 0.02 tick, 20-epoch pull-in) reaches COHERENT 60 epochs after the start, with 6 records within 0.037 T_s of the signal's code delay (26.5 million core cycles, passed in the simulator on the RTL of the previous landing) | `make test-long` |
-| the same in CI length: joint_coherent_fast (2 Hz, 0.005 tick and both carrier phases 0.05 cycle off with the B1I phase tied to the B1C phase, a 3-epoch pull-in and SEQ_DWELL_PLL, SEQ_DWELL_SC and SEQ_AMBIG_EPOCHS of 1) runs until COHERENT has held 4 epochs with the pilot polarity confirmed, which the figures below put at about 16 epochs or 7 million core cycles. Not run to its end: the one run made got no further than PULL_IN in the time, on a machine busy with the long tests | `make test` |
+| the same in CI length: joint_coherent_fast (2 Hz, 0.005 tick and both carrier phases 0.05 cycle off with the B1I phase tied to the B1C phase, a 3-epoch pull-in and SEQ_DWELL_PLL, SEQ_DWELL_SC and SEQ_AMBIG_EPOCHS of 1) runs until COHERENT has held 4 epochs with the pilot polarity confirmed. It reaches COHERENT 6.0 epochs after the start and its end after 13.1, with 8 records in COHERENT within 0.0118 T_s of the signal's code delay and 13 dump and 12 measurement records matched to the model (5.7 million core cycles, 344 s of CPU, passed in the simulator) | `make test` |
 | the settings of joint_coherent_fast on the reference channel of the model, each handoff error drawn up to twice the test's: 1,000 of 1,000 random starts enter COHERENT 6 to 11 epochs after the start and reach the test's end at most 18 epochs after it (median 15, the test allows 30), with the combined delay within 0.023 T_s of the signal | `make test` (model test test_joint_start) |
 | one B1C pilot channel to PLL lock with every record bit-exact: loop_b1c_lock_ci from 3 Hz off, lock held 12.9 epochs after the start | `make test` |
 | the joint tests at their start sample: the B1I replica phase at SC_ENABLE follows the start sample (about 0.36 cycle a sample), and from the edge of the non-coherent subcarrier discriminator the 10 Hz subcarrier branch of the tests' LOCK profile could not hold SC_LOCKED in time. The joint tests now use a 25 Hz branch, and loop_unit runs mode 5 on their settings from B1I replica offsets of +0.23, -0.23 and +0.25 cycle, each reaching COHERENT without a fallback within 140 epochs (with the 10 Hz branch the +0.23 start falls back) | `make test` (loop_unit) |
@@ -169,7 +169,7 @@ lnt_dump, lnt_disc, lnt_loop or lnt_chan_seq.
 | The synthesis, layout and netlist figures are of the RTL before this landing | the landing changes lnt_regs, lnt_code_mem, lnt_dma and lnt_acq_align; the layouts took about 20 minutes and the full synthesis several, and were not rerun |
 | Synthesis slack varies by about 100 ps between runs of changed logic | two runs of one tree gave the same netlist, but a path untouched by a change moved from 326 to -73 ps between runs with changes elsewhere |
 | psum_loss reaches the partial-sum loss path only by holding lnt_dump's outputs from the testbench | the dump queue drops integrations rather than hold lnt_dump back, and the record path drops records rather than hold the queue, so no port stall reaches the FIFOs |
-| The time of this tree's CI is not measured, on 8 cores or on 2 | the machine was busy with the long tests, so only single jobs were timed, in user plus system CPU: dma_resp_err 179 s for 2.86 million core cycles, the M036 row 42 s and 59 s in two runs, an elaboration of the top-level testbench 0.8 s, the model test test_joint_start 11 s. The earlier run of 1,654 s on 8 cores bounds that tree's work at 3.7 CPU-hours. This tree adds joint_coherent_fast (about 7 million core cycles, 12 to 15 minutes of CPU at the rate joint_coherent_ci ran in CI) and saves M036's 300 s time-out (one elaboration in each of the 36 mutant rows is saved too, but that is under a second each). We estimate 2.5 to 3.5 CPU-hours, which is 75 to 105 minutes on 2 cores against the aim of 100. The largest single cost is M015 with psum_loss, two runs of about 11 million core cycles with 24 channels |
+| The time of this tree's CI is not measured, on 8 cores or on 2 | the machine was busy with the long tests, so only single jobs were timed, in user plus system CPU: dma_resp_err 179 s for 2.86 million core cycles, the M036 row 42 s and 59 s in two runs, an elaboration of the top-level testbench 0.8 s, the model test test_joint_start 11 s. The earlier run of 1,654 s on 8 cores bounds that tree's work at 3.7 CPU-hours. This tree adds joint_coherent_fast (5.7 million core cycles, 344 s of CPU alone here) and saves M036's 300 s time-out (one elaboration in each of the 36 mutant rows is saved too, but that is under a second each). We estimate 2.5 to 3.5 CPU-hours, which is 75 to 105 minutes on 2 cores against the aim of 100. The largest single cost is M015 with psum_loss, two runs of about 11 million core cycles with 24 channels |
 | joint_coherent_ci is not in CI | it takes 26.5 million core cycles, over 20 minutes alone; joint_coherent_fast runs the same path in make test from a smaller handoff error |
 | Only the measurement and acquisition windows use the register-slave cell | the other windows belong to units on the loop path or have a different response (the code memory's held write, the NCO's staging), and were left for a landing with the long tests |
 | Detection at 35 dB-Hz from one 4 ms snapshot is not reliable, so acq_unit asserts detection at 45 dB-Hz and checks 35 dB-Hz bit for bit only; a LOOP_F_TICK change during a search and a cancel in the last cycles of a replay are not covered | the peak and the second peak are about equal at 35 dB-Hz in the model |
