@@ -169,7 +169,7 @@ lnt_dump, lnt_disc, lnt_loop or lnt_chan_seq.
 | The synthesis, layout and netlist figures are of the RTL before this landing | the landing changes lnt_regs, lnt_code_mem, lnt_dma and lnt_acq_align; the layouts took about 20 minutes and the full synthesis several, and were not rerun |
 | Synthesis slack varies by about 100 ps between runs of changed logic | two runs of one tree gave the same netlist, but a path untouched by a change moved from 326 to -73 ps between runs with changes elsewhere |
 | psum_loss reaches the partial-sum loss path only by holding lnt_dump's outputs from the testbench | the dump queue drops integrations rather than hold lnt_dump back, and the record path drops records rather than hold the queue, so no port stall reaches the FIFOs |
-| The time of this tree's CI is not measured, on 8 cores or on 2 | the machine was busy with the long tests, so only single jobs were timed, in user plus system CPU: dma_resp_err 179 s for 2.86 million core cycles, the M036 row 42 s and 59 s in two runs, an elaboration of the top-level testbench 0.8 s, the model test test_joint_start 11 s. The earlier run of 1,654 s on 8 cores bounds that tree's work at 3.7 CPU-hours. This tree adds joint_coherent_fast (5.7 million core cycles, 344 s of CPU alone here) and saves M036's 300 s time-out (one elaboration in each of the 36 mutant rows is saved too, but that is under a second each). We estimate 2.5 to 3.5 CPU-hours, which is 75 to 105 minutes on 2 cores against the aim of 100. The largest single cost is M015 with psum_loss, two runs of about 11 million core cycles with 24 channels |
+| The time of this tree's CI is not measured, on 8 cores or on 2 | the machine was busy with the long tests, so only single jobs were timed, in user plus system CPU: dma_resp_err 179 s and 201 s in two runs of 2.86 million core cycles, joint_coherent_fast 344 s for 5.7 million, the M036 row 42 s and 59 s, an elaboration of the top-level testbench 0.8 s, the model test test_joint_start 11 s. The earlier run of 1,654 s on 8 cores bounds that tree's work at 3.7 CPU-hours. This tree adds joint_coherent_fast and saves M036's 300 s time-out (one elaboration in each of the 36 mutant rows is saved too, but that is under a second each). We estimate 2.5 to 3.5 CPU-hours, which is 75 to 105 minutes on 2 cores against the aim of 100. The largest single cost is M015 with psum_loss, two runs of about 11 million core cycles with 24 channels |
 | joint_coherent_ci is not in CI | it takes 26.5 million core cycles, over 20 minutes alone; joint_coherent_fast runs the same path in make test from a smaller handoff error |
 | Only the measurement and acquisition windows use the register-slave cell | the other windows belong to units on the loop path or have a different response (the code memory's held write, the NCO's staging), and were left for a landing with the long tests |
 | Detection at 35 dB-Hz from one 4 ms snapshot is not reliable, so acq_unit asserts detection at 45 dB-Hz and checks 35 dB-Hz bit for bit only; a LOOP_F_TICK change during a search and a cancel in the last cycles of a replay are not covered | the peak and the second peak are about equal at 35 dB-Hz in the model |
