@@ -72,7 +72,10 @@ UNIT_CPP_DIR_target4_unit := dv/unit/loop
 # Units whose mutants run in CI
 MUTANT_UNITS := lnt_smp_in lnt_regs lnt_code_mem lnt_nco lnt_corr lnt_dump lnt_disc lnt_loop lnt_chan_seq \
   lnt_meas lnt_dma lnt_acq
-MUTANT_TIMEOUT ?= 300
+# A row may run its test to the end before a final check kills it, as M027
+# does on dma_resp_err (3.3 million core cycles, 195 s of CPU), so a row gets
+# the 600 s of a test run
+MUTANT_TIMEOUT ?= 600
 
 # M015 sits on the partial-sum loss path, which only psum_loss reaches, about
 # 11 million core cycles with the first loss some 6 million cycles in. Its
