@@ -57,8 +57,8 @@ $(BUILD)/test/sim/epochs_change_queued.result $(BUILD)/test/sim/restart_in_fligh
 # in 450 s, loop_b1c_lock_ci 5.6 million in 280 to 420 s
 $(BUILD)/test/sim/full_load_ci.result $(BUILD)/test/sim/loop_b1c_lock_ci.result: TEST_TIMEOUT = 900
 
-# The joint run to COHERENT of make test: joint_coherent_fast, about 7 million
-# core cycles
+# The joint run to COHERENT of make test: joint_coherent_fast, 5.7 million core
+# cycles in 344 s of CPU
 $(BUILD)/test/sim/joint_coherent_fast.result: TEST_TIMEOUT = 1200
 
 # Unit benches that also link the C++ model
@@ -73,7 +73,10 @@ UNIT_CPP_DIR_loopends_unit := dv/unit/loop
 # Units whose mutants run in CI
 MUTANT_UNITS := lnt_smp_in lnt_regs lnt_code_mem lnt_nco lnt_corr lnt_dump lnt_disc lnt_loop lnt_chan_seq \
   lnt_meas lnt_dma lnt_acq
-MUTANT_TIMEOUT ?= 300
+# A row may run its test to the end before a final check kills it, as M027
+# does on dma_resp_err (3.3 million core cycles, 195 s of CPU), so a row gets
+# the 600 s of a test run
+MUTANT_TIMEOUT ?= 600
 
 # M015 sits on the partial-sum loss path, which only psum_loss reaches, about
 # 11 million core cycles with the first loss some 6 million cycles in. Its
