@@ -417,12 +417,14 @@ The unit testbench in dv/unit/seq drives records, run changes, commands,
 search traffic and handoff answers into lnt_chan_seq alone and checks the loop
 requests, states, events, phase writes, requests and handoff starts. Expected
 handoff starts and ambiguity verdicts come from a small C++ reference of the
-specification's formulas. The cases cover each transition of the state table,
-the loss checks, ambiguity windows that pass and fail (one fails only because
-of its weights), a random run of windows, the retry limits, the ACQUIRE
-refusals, cancels on STOP, ACQUIRE, MANUAL, a start and clearing TRACK_EN, the
-wait for TRACK_EN, a refused start, a start withdrawn during its offer, and
-the absence of a loop request for each record that stops its channel.
+specification's formulas. The cases cover each transition of the state table
+(a code loss in SC_ENABLE, AMBIGUITY and COHERENT among them), the loss
+checks, ambiguity windows that pass and fail (one fails only because of its
+weights), a random run of windows, the retry limits, the ACQUIRE refusals,
+cancels on STOP, ACQUIRE, MANUAL, a start, the NCO's host stop and clearing
+TRACK_EN, the wait for TRACK_EN, a refused start, a start withdrawn during its
+offer, and the absence of a loop request for each record that stops its
+channel.
 
 
 Limitations

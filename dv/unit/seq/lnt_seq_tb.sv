@@ -145,6 +145,7 @@ module lnt_seq_tb;
 
   logic [NUM_CHANNELS-1:0] host_go = '0;
   logic [NUM_CHANNELS-1:0] late_go = '0;
+  logic [NUM_CHANNELS-1:0] host_stop = '0;
   logic [NUM_CHANNELS-1:0][1:0] run_q;
   logic [NUM_CHANNELS-1:0][GEN_W-1:0] gen_q;
   logic [NUM_CHANNELS-1:0] late_q;
@@ -199,7 +200,7 @@ module lnt_seq_tb;
   end
 
   assign chanctl.run = run_q;
-  assign chanctl.host_stop = '0;
+  assign chanctl.host_stop = host_stop;
   assign chanctl.gen = gen_q;
   assign chanctl.start_late = start_late_q;
 
@@ -922,6 +923,70 @@ module lnt_seq_tb;
     check(!handoff.valid && offers.size() == 0, "no handoff after TRACK_EN is cleared");
   endtask
 
+  // Losses in the subcarrier states: a code loss in SC_ENABLE, AMBIGUITY and
+  // COHERENT, and a subcarrier loss in AMBIGUITY
+  task automatic case_subcarrier_losses(int c);
+    disc_t rec;
+    go(c);
+    wait_running(c);
+    steps(c, SET_PULLIN, spec(), STATE_PULL_IN, "pull-in");
+    steps(c, SET_PLL, spec(), STATE_PLL_LOCK, "PLL lock");
+    expect_state(c, STATE_SC_ENABLE, "after the declaration");
+    clear_events(c);
+    steps(c, SET_LOSS - 1, spec(.code_ok(0)), STATE_SC_ENABLE, "code loss in SC_ENABLE");
+    leave(c, spec(.code_ok(0)), "code loss in SC_ENABLE, last record", rec);
+    repeat (2) @(posedge clk_core);
+    expect_state(c, STATE_REACQ, "after a code loss in SC_ENABLE");
+    expect_event(c, EV_CODE_LOSS, 1'b1, "code loss in SC_ENABLE");
+
+    // Windows that cannot close keep the channel in AMBIGUITY
+    to_ambiguity(c);
+    clear_events(c);
+    steps(c, SET_LOSS, spec(.resid(32'h6000_0000)), STATE_AMBIGUITY, "subcarrier loss in AMBIGUITY");
+    expect_state(c, STATE_FALLBACK, "after a subcarrier loss in AMBIGUITY");
+    expect_event(c, EV_SC_LOSS, 1'b0, "subcarrier loss outside COHERENT");
+    steps(c, SET_FALLBACK, spec(.sc_ok(1)), STATE_FALLBACK, "FALLBACK");
+    expect_state(c, STATE_SC_ENABLE, "after the fallback dwell");
+    steps(c, SET_SC, spec(.sc_ok(1)), STATE_SC_ENABLE, "subcarrier lock after the retry");
+    expect_state(c, STATE_AMBIGUITY, "after the retry");
+    clear_events(c);
+    steps(c, SET_LOSS - 1, spec(.code_ok(0), .sc_ok(1), .resid(32'h6000_0000)), STATE_AMBIGUITY,
+          "code loss in AMBIGUITY");
+    leave(c, spec(.code_ok(0), .sc_ok(1), .resid(32'h6000_0000)), "code loss in AMBIGUITY, last record",
+          rec);
+    repeat (2) @(posedge clk_core);
+    expect_state(c, STATE_REACQ, "after a code loss in AMBIGUITY");
+    expect_event(c, EV_CODE_LOSS, 1'b1, "code loss in AMBIGUITY");
+
+    // A window of zero residuals passes at once
+    to_ambiguity(c);
+    steps(c, SET_AMBIG, spec(.sc_ok(1)), STATE_AMBIGUITY, "passing window");
+    expect_state(c, STATE_COHERENT, "after a passing window");
+    clear_events(c);
+    steps(c, SET_LOSS - 1, spec(.code_ok(0), .sc_ok(1)), STATE_COHERENT, "code loss in COHERENT");
+    leave(c, spec(.code_ok(0), .sc_ok(1)), "code loss in COHERENT, last record", rec);
+    repeat (2) @(posedge clk_core);
+    expect_state(c, STATE_REACQ, "after a code loss in COHERENT");
+    expect_event(c, EV_CODE_LOSS, 1'b1, "code loss in COHERENT");
+    expect_event(c, EV_SC_LOSS, 1'b0, "code loss in COHERENT");
+  endtask
+
+  // The NCO's host STOP of a stopped channel whose request waits for the queue
+  task automatic case_host_stop_pending(int c);
+    int unsigned cancels;
+    command(c, CMD_ACQUIRE, 1'b0, "ACQUIRE");
+    expect_state(c, STATE_REACQ, "after ACQUIRE");
+    check(search.pending[c], "the request waits before the host stop");
+    cancels = cancel_count[c];
+    host_stop[c] <= 1'b1;
+    @(posedge clk_core);
+    host_stop[c] <= 1'b0;
+    repeat (4) @(posedge clk_core);
+    expect_state(c, STATE_IDLE, "after the host stop");
+    check(cancel_count[c] == cancels + 1, "a host stop cancels the pending request");
+    check(!search.pending[c], "no request after the host stop");
+  endtask
+
   task automatic case_start_late(int c);
     go(c, 1'b1);
     expect_state(c, STATE_HANDOFF, "while starting");
@@ -975,6 +1040,7 @@ module lnt_seq_tb;
     channel_mode[0] = MODE_JOINT;
     channel_mode[3] = MODE_B1I_LEGACY;
     channel_mode[6] = MODE_JOINT;
+    channel_mode[10] = MODE_JOINT;
     discriminators.valid = 1'b0;
     discriminators.disc = '0;
 
@@ -991,6 +1057,8 @@ module lnt_seq_tb;
     case_track_off(8, 9);
     case_start_late(7);
     case_ambiguity_random(6);
+    case_subcarrier_losses(10);
+    case_host_stop_pending(11);
 
     repeat (20) @(posedge clk_core);
     check(phase_writes.size() == 0, "phase writes outside a handoff");
