@@ -469,7 +469,7 @@ coverage: $(COV_DIR)/top/build.ok $(UNIT_TESTS:%=$(COV_DIR)/unit/%/build.ok) $(C
 	@$(PYTHON) dv/cov/report.py merge --runs "$(COV_RUNS)" --dir $(COV_DIR)
 	@$(PYTHON) dv/cov/report.py check --units "$(COV_UNITS)" --dir $(COV_DIR) \
 	  --exclusions dv/cov/exclusions.txt --covergroups dv/cov/covergroups.txt --known $(KNOWN_ISSUES) \
-	  --runs "$(COV_RUNS)"
+	  --runs "$(COV_RUNS)" --all-runs "$(TESTS) $(UNIT_TESTS)"
 
 $(COV_DIR)/top/build.ok: FORCE
 	@mkdir -p $(@D)

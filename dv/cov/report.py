@@ -189,6 +189,12 @@ def check(args):
             print(f"FAIL  coverage run {name} (no data file, see {log})")
             ok = False
     runs = args.runs.split()
+    # A report over part of the runs of make test says which runs it holds and fails
+    print(f"coverage runs of this report ({len(runs)}): {' '.join(runs)}")
+    left_out = [name for name in args.all_runs.split() if name not in runs]
+    if left_out:
+        print(f"FAIL  coverage: {len(left_out)} runs of make test are left out: {' '.join(left_out)}")
+        ok = False
     for path in sorted((folder / "dat").glob("*.fail")):
         name = path.stem
         if name in missing or name not in runs:
@@ -325,6 +331,7 @@ def main():
     two.add_argument("--covergroups", required=True)
     two.add_argument("--known", required=True, help="known issues list")
     two.add_argument("--runs", required=True, help="runs of this report")
+    two.add_argument("--all-runs", required=True, help="every run of make test and the unit benches")
     args = parser.parse_args()
     if args.command == "merge":
         merge(args)
