@@ -458,14 +458,15 @@ COV_DIR := $(BUILD)/coverage
 COV_TIMEOUT ?= 3600
 COV_FLAGS := --coverage-line --coverage-user dv/cov/coverage.vlt
 COV_TOP_TESTS = $(TESTS)
-COV_RUNS = $(COV_TOP_TESTS) $(UNIT_TESTS)
+COV_UNIT_TESTS = $(UNIT_TESTS)
+COV_RUNS = $(COV_TOP_TESTS) $(COV_UNIT_TESTS)
 COV_DATS = $(COV_RUNS:%=$(COV_DIR)/dat/%.dat)
 COV_UNITS := lnt_smp_in lnt_regs lnt_nco lnt_code_mem lnt_corr lnt_dump lnt_disc lnt_loop lnt_chan_seq \
   lnt_meas lnt_dma lnt_acq
 cov_build = $(if $(filter %_unit,$(1)),$(COV_DIR)/unit/$(1),$(COV_DIR)/top)
 cov_bin = $(if $(filter %_unit,$(1)),$(COV_DIR)/unit/$(1)/V$(call unit_top,$(1)),$(COV_DIR)/top/V$(TB_TOP))
 
-coverage: $(COV_DIR)/top/build.ok $(UNIT_TESTS:%=$(COV_DIR)/unit/%/build.ok) $(COV_DATS)
+coverage: $(COV_DIR)/top/build.ok $(COV_UNIT_TESTS:%=$(COV_DIR)/unit/%/build.ok) $(COV_DATS)
 	@$(PYTHON) dv/cov/report.py merge --runs "$(COV_RUNS)" --dir $(COV_DIR)
 	@$(PYTHON) dv/cov/report.py check --units "$(COV_UNITS)" --dir $(COV_DIR) \
 	  --exclusions dv/cov/exclusions.txt --covergroups dv/cov/covergroups.txt --known $(KNOWN_ISSUES) \
