@@ -126,7 +126,7 @@ Only imported DPI-C functions are used, with no exported time-consuming tasks,
 so the same bench runs in the team simulator and in Verilator. Tests marked
 one in the test list run in the team simulator only in make test and in both
 in make test-full. Tests marked long run in make test-long, outside CI.
-Verilator can also give line and branch coverage, which is not measured yet.
+Verilator also measures line and branch coverage (make coverage, dv/cov/README.rst).
 The project's tool notes say which simulator runs each step.
 
 Assertions live in checker modules under rtl/chk that are bound to the RTL for
@@ -843,19 +843,16 @@ Invariants and corner cases
 Cover points
 ============
 
-Cover points are cover properties in the checkers and covergroups in the
-testbench, read from the coverage build. The coverage target will require all
-of them to be hit, along with 90% of the RTL's lines and branches, and each
-exclusion carries a reason. The coverage build is not run yet, so no cover
-point has been read.
-
-Every unit's checker carries cover properties. Of the table below, these exist:
-AW, W and AR accepted in one cycle, an SLVERR write response, an increment of
-a saturated counter, the sample FIFO full, a shadow commit in the dump cycle, a
-commit with several pending words, a slew across an epoch, a half-cycle step,
-the record FIFO at half its depth and a burst split at 4 KB. Of the sequencer
-transitions, PLL_LOCK, COHERENT and FALLBACK reached and PLL_LOCK to REACQ
-exist. The rest of the table and the testbench covergroups are planned.
+Cover points are the cover properties in the checkers and the covergroups
+bound beside them: every state and transition of lnt_chan_seq, each mode
+against the integration length N at the NCO lanes, and the DMA's burst cuts
+(record end, ring wrap, 4 KB split, length limit), drops (out of range, ring
+stopped, ring full) and write errors per ring. make coverage reads them from
+the coverage build and requires each to be hit or to carry a reason in
+dv/cov/covergroups.txt, along with 90% of each unit's lines and branches.
+dv/cov/README.rst gives the figures measured so far and the runs aimed at each
+point. The table below is the plan the points were drawn from, and those of
+its points that have no cover property or bin yet are still planned.
 
 .. list-table::
    :header-rows: 1
@@ -987,7 +984,7 @@ Runs
    * - coverage
      - Line, branch and cover-point coverage from the Verilator build, with a
        report per unit (dv/cov/README.rst)
-     - Outside CI; run over part of make test, fails on unhit cover points
+     - Outside CI; run over part of make test only, fails on the runs left out
    * - formal
      - The SymbiYosys proofs
      - CI for the start-write proof; the delivery proof is undecided
