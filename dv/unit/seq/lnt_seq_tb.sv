@@ -942,7 +942,8 @@ module lnt_seq_tb;
     // Windows that cannot close keep the channel in AMBIGUITY
     to_ambiguity(c);
     clear_events(c);
-    steps(c, SET_LOSS, spec(.resid(32'h6000_0000)), STATE_AMBIGUITY, "subcarrier loss in AMBIGUITY");
+    steps(c, SET_LOSS, spec(.resid(32'h6000_0000)), STATE_AMBIGUITY,
+          "subcarrier loss in AMBIGUITY");
     expect_state(c, STATE_FALLBACK, "after a subcarrier loss in AMBIGUITY");
     expect_event(c, EV_SC_LOSS, 1'b0, "subcarrier loss outside COHERENT");
     steps(c, SET_FALLBACK, spec(.sc_ok(1)), STATE_FALLBACK, "FALLBACK");
@@ -952,8 +953,8 @@ module lnt_seq_tb;
     clear_events(c);
     steps(c, SET_LOSS - 1, spec(.code_ok(0), .sc_ok(1), .resid(32'h6000_0000)), STATE_AMBIGUITY,
           "code loss in AMBIGUITY");
-    leave(c, spec(.code_ok(0), .sc_ok(1), .resid(32'h6000_0000)), "code loss in AMBIGUITY, last record",
-          rec);
+    leave(c, spec(.code_ok(0), .sc_ok(1), .resid(32'h6000_0000)),
+          "code loss in AMBIGUITY, last record", rec);
     repeat (2) @(posedge clk_core);
     expect_state(c, STATE_REACQ, "after a code loss in AMBIGUITY");
     expect_event(c, EV_CODE_LOSS, 1'b1, "code loss in AMBIGUITY");
