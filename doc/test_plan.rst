@@ -347,6 +347,12 @@ counters at the end.
        B1C (R14)
    * - n7_wrap
      - N = 7 in B1C pilot mode across the 18,000-epoch wrap (S5)
+   * - lengths_all_modes
+     - One channel for each mode and each length it may take without a
+       confirmed pilot (1, 2, 4, 5, 10 and 20 in mode 1, and 1, 2, 5 and 10 in
+       modes 2 to 5), plus N = 7 and N = 20 in modes 3 and 4, which fall back
+       to 5 and 10. Each channel starts on its grid at the fast code word, and
+       its length in force is checked against the rule of the specification
    * - zero_doppler
      - A joint-mode channel at 0 Hz apparent B1C Doppler, with the dither of
        S1 in the carrier tables

@@ -619,4 +619,70 @@ LNT_TEST(n7_wrap, 3200000) {
   if (corr.matched_symbols() < 8) error("stimulus: too few symbols compared");
 }
 
+// Every mode against every integration length it can take without a
+// confirmed pilot, one channel each, at the fast code word. The NH phase is
+// valid in the modes with B1I data, and each channel starts on its grid, so
+// the second integration runs the full N_eff epochs.
+LNT_TEST(lengths_all_modes, 2500000) {
+  CorrPath corr(tb);
+  start_noise(tb, corr, 1500, 3000);
+  corr.enable_tracking();
+  const std::vector<CodeEntries> entries = load_random_codes(tb, corr, 2);
+
+  struct Case {
+    unsigned mode;
+    unsigned epochs;
+  };
+  // N = 7 and N = 20 in modes 3 and 4 show the divisors of 10 that hold until
+  // the pilot is confirmed
+  const Case cases[] = {{1, 1},  {1, 2},  {1, 4},  {1, 5},  {1, 10}, {1, 20},
+                        {2, 1},  {2, 2},  {2, 5},  {2, 10}, {3, 1},  {3, 2},
+                        {3, 5},  {3, 10}, {4, 1},  {4, 2},  {4, 5},  {4, 10},
+                        {5, 1},  {5, 2},  {5, 5},  {5, 10}, {3, 7},  {4, 20}};
+  static_assert(sizeof(cases) / sizeof(cases[0]) == kCorrChannels, "one case per channel");
+
+  // The largest allowed length up to N: divisors of 20 with B1I data, divisors
+  // of 10 with an unconfirmed pilot
+  const auto allowed = [](unsigned mode, unsigned epochs) {
+    unsigned best = 1;
+    for (unsigned n = 2; n <= epochs; ++n) {
+      if (lnt::mode_has_b1i_data(mode) && 20 % n != 0) continue;
+      if (lnt::mode_has_b1c(mode) && 10 % n != 0) continue;
+      best = n;
+    }
+    return best;
+  };
+
+  // 24 channels take twice the usual lead to configure
+  const uint64_t s0 = corr.last_index() + 2 * kStartLead;
+  unsigned channel = 0;
+  for (const Case &item : cases) {
+    ChannelPlan plan = plan_for(entries[channel % 2], item.mode, item.epochs);
+    plan.nh_valid = lnt::mode_has_b1i_data(item.mode);
+    plan.nh_offset = item.mode == lnt::kModeB1iLegacy ? 0 : 3;
+    plan.sec_valid = lnt::mode_has_b1c(item.mode) && channel % 2 == 0;
+    plan.tag = 0x90 + channel;
+    // The first epoch ends on a 20-epoch grid point of the channel
+    const unsigned offset = plan.nh_valid ? plan.nh_offset : 0;
+    const unsigned epoch_after = 20 * (channel + 1) - offset;
+    plan.staging = fast_staging(tb.rng, item.mode, s0, s0 + 200 + 150 * channel, epoch_after);
+    start_channel(corr, channel, plan);
+    ++channel;
+  }
+
+  corr.wait_for_index(s0 + 23 * kFastEpoch);
+  finish_corr(corr, 0, 0);
+  for (unsigned c = 0; c < kCorrChannels; ++c) {
+    const unsigned expected = allowed(cases[c].mode, cases[c].epochs);
+    if (corr.model().integration_length(c) != expected) {
+      error("channel %u, mode %u, N = %u: the model integrates %u epochs, the rule gives %u", c,
+            cases[c].mode, cases[c].epochs, corr.model().integration_length(c), expected);
+    }
+    if (corr.matched_integrations(c) < 2) {
+      error("stimulus: channel %u gave %" PRIu64 " matched integrations, fewer than 2", c,
+            corr.matched_integrations(c));
+    }
+  }
+}
+
 }  // namespace lnt_tb
