@@ -139,7 +139,7 @@ outcome = ok=0; \
   elif [ $$rc != 0 ]; then why="(exit $$rc, see $(1))"; \
   else ok=1; fi
 
-.PHONY: all lint lint-rtl lint-sim test test-full test-long test-long-full synth pnr gate-sim ram-views target3 target4 full-load carrier-study test-results elab mutants mutants-draw mutants-prove \
+.PHONY: all lint lint-rtl lint-sim test test-full test-long test-long-full synth pnr gate-sim ram-views target3 target4 full-load carrier-study reacq-study test-results elab mutants mutants-draw mutants-prove \
   dpi-lib model-tests sim-elab unit-elab sim-one tool-names tool-versions clean coverage formal FORCE
 
 all: lint test elab
@@ -189,6 +189,17 @@ $(CARRIER_STUDY): $(DPI_BUILD)/dv/unit/carrier/carrier_study.o $(filter $(DPI_BU
 carrier-study: $(CARRIER_STUDY)
 	@rc=0; $(CARRIER_STUDY) bias || rc=1; \
 	for cn0 in 40 50; do $(CARRIER_STUDY) loop --cn0 $$cn0 || rc=1; done; exit $$rc
+
+# Mode 1 reacquisition handoffs through the acquisition model: the handoff
+# of the acq_reacq run at seed 1 rebuilt from its stimulus, and a sweep of
+# trials over code and NH phases in the same search window (outside CI)
+REACQ_STUDY := $(DPI_BUILD)/reacq_study
+
+$(REACQ_STUDY): $(DPI_BUILD)/dv/unit/reacq/reacq_study.o $(filter $(DPI_BUILD)/dv/model/%,$(DPI_OBJ))
+	$(CXX) -pthread -o $@ $^
+
+reacq-study: $(REACQ_STUDY)
+	@rc=0; $(REACQ_STUDY) case || rc=1; $(REACQ_STUDY) sweep --trials 40 || rc=1; exit $$rc
 
 # Full-size synthesis for ASAP7 at the slow corner, reports in $(BUILD)/synth
 synth:
