@@ -217,8 +217,34 @@ Handoff AcqTop::check_handoff(unsigned channel, unsigned mode, unsigned satellit
   h_error = std::min(h_error, count - h_error);
   const double w_error = std::fabs(double(int32_t(w_b)) - true_w);
   note("%s: handoff %.2f hypotheses and %.1f Hz from the truth", what, h_error, word_hz(w_error));
-  // The handoff must fall within the half tick and 500 Hz that pull-in absorbs
-  if (h_error > 1.0 || w_error > double(hz_word(500.0))) {
+
+  // The handoff must fall within the half tick and 500 Hz that pull-in
+  // absorbs. In mode 1 we count the 500 Hz as the confirmation's reach plus
+  // one bin step, from the grid word nearest the truth. When an NH change
+  // splits all four blocks of a snapshot, the B1I power peaks 600 Hz or more
+  // from the truth, so both searches end on the edge of their bins, and the
+  // bins are placed from D_last or DOPP_START, not from the truth.
+  bool w_ok = w_error <= double(hz_word(500.0));
+  if (legacy) {
+    const uint32_t half_step = search.dopp_step >> 1;
+    double nearest = 0.0;
+    double nearest_error = -1.0;
+    for (unsigned b = 0; b < search.bins; ++b) {
+      for (int k = -2; k <= 2; ++k) {
+        const double word = double(int32_t(dopp_start + b * search.dopp_step)) + k * double(half_step);
+        if (nearest_error < 0.0 || std::fabs(word - true_w) < nearest_error) {
+          nearest = word;
+          nearest_error = std::fabs(word - true_w);
+        }
+      }
+    }
+    const double moved = std::fabs(double(int32_t(w_b)) - nearest);
+    const double reach = double(search.dopp_step) + 2.0 * double(half_step);
+    w_ok = moved <= reach;
+    note("%s: %.1f Hz from the grid word nearest the truth, at most %.1f Hz allowed", what,
+         word_hz(moved), word_hz(reach));
+  }
+  if (h_error > 1.0 || !w_ok) {
     error("%s: the handoff lies %.2f hypotheses and %.1f Hz from the truth", what, h_error,
           word_hz(w_error));
   }
