@@ -546,6 +546,19 @@ those whose row says make test-long.
        from -50 kHz to +50 kHz, with B1I at -49.9 kHz and at +49.9 kHz, and
        of the +50 kHz bin alone with B1C at +49.9 kHz. Each result matches the
        acquisition model, and a detection lies within a bin of the truth (long, make test-long)
+   * - acq_reacq_all_queue
+     - 24 mode 1 channels on four satellites, started at the truth, lose their
+       signal together while CTRL.ACQ_EN is 0, so four requests fill the queue
+       and twenty channels show REQ_PENDING. When the signal returns, every
+       channel is handed off exactly once, each handoff checked against the
+       specification, the acquisition model and the truth. The four queued
+       requests are served first and the twenty pending ones in round-robin
+       channel order. SEQ_DWELL_PULLIN is 1,000 epochs, longer than the 24
+       reacquisitions, so every channel must still be in PULL_IN on the
+       generation of its handoff at the end, with ACQ_STATUS empty, no
+       ACQ_FAIL and every loss counter at 0 (R15, long, make test-long). About
+       105 million core cycles, of which the 24 searches and confirmations take
+       89 million. Not run to its end yet
 
 Modes in closed loop
 --------------------

@@ -26,6 +26,11 @@ constexpr double kOutageCn0 = -100.0;
 // epochs, whether it is the channel's first run or not.
 constexpr uint32_t kReacqDwellPullin = 140;
 constexpr uint32_t kReacqLossCount = 40;
+constexpr unsigned kAcqQueueDepth = 4;
+// acq_reacq_all_queue: a quick loss, and a PULL_IN longer than the 24
+// reacquisitions (about 3.7 million cycles, or 9 epochs, each)
+constexpr uint32_t kQueueLossCount = 3;
+constexpr uint32_t kQueueDwellPullin = 1000;
 
 uint32_t hz_word(double hz) { return uint32_t(int32_t(std::llround(hz * kTwoTo32 / lnt::kSampleRate))); }
 
@@ -698,6 +703,174 @@ void run_reacq_all(Bench &tb) {
   a.finish(0);
 }
 
+// All 24 channels lose their signal together while the engine is off, so four
+// of their requests fill the queue and twenty wait as pending. When the signal
+// returns, every channel must be handed off exactly once and stay in PULL_IN,
+// which lasts past the last handoff, so no pull-in outcome sends a channel
+// back to the queue.
+void run_reacq_all_queue(Bench &tb) {
+  AcqTop a(tb);
+  LoopHarness &h = a.h;
+  const unsigned satellites = 4;
+  const unsigned mode = lnt::kModeB1iLegacy;
+  std::vector<lnt::SatelliteParams> params;
+  for (unsigned k = 0; k < satellites; ++k) {
+    params.push_back(acq_satellite(tb.rng, 60.0, random_magnitude(tb.rng, 800.0, 2500.0)));
+  }
+  a.begin_signal(params);
+  h.write(LNT_CTRL, LNT_CTRL_TRACK_EN);
+  for (unsigned k = 0; k < satellites; ++k) h.load_satellite(k);
+  write_acq_profiles(h);
+  const SequencerPlan plan = short_plan(8, 4, kQueueLossCount, 15);
+  h.write_sequencer(plan);
+  a.enable_records(false);
+  SeqSearch search;
+  search.bins = 1;
+  a.write_search(search);
+
+  const uint64_t s0 = a.index() + 10000;
+  for (unsigned c = 0; c < kLoopChannels; ++c) {
+    h.configure(c, acq_channel(mode, c % satellites, 0x40 + c));
+    h.write(LNT_SEQ_CH_EVENT_EN(c), LNT_SEQ_CH_EVENT_ACQ_FAIL);
+    lnt::Staging staging = h.truth(c % satellites, mode, s0 + 41 * c);
+    staging.start = s0 + 41 * c;
+    a.host_start(c, staging);
+  }
+  const Cycle lock_limit = tb.cycle + 30 * kEpochSampleCount * 10;
+  for (unsigned c = 0; c < kLoopChannels; ++c) {
+    while (state_of(a.state(c)) != kAcqStatePllLock) {
+      if (tb.cycle > lock_limit) fail_now("channel %u did not reach PLL_LOCK", c);
+      a.idle(kPollCycles);
+    }
+  }
+
+  // Outage with CTRL.ACQ_EN clear
+  std::vector<lnt::SatelliteParams> silent = params;
+  for (auto &p : silent) p.cn0_dbhz = kOutageCn0;
+  a.switch_signal(silent);
+  const uint64_t outage = a.index();
+  std::array<uint32_t, kLoopChannels> d_last{};
+  std::array<bool, kLoopChannels> lost{};
+  unsigned lost_count = 0;
+  const Cycle loss_limit = tb.cycle + 60 * kEpochSampleCount * 10;
+  while (lost_count < kLoopChannels) {
+    if (tb.cycle > loss_limit) fail_now("only %u channels lost lock 60 epochs into the outage", lost_count);
+    for (unsigned c = 0; c < kLoopChannels; ++c) {
+      if (lost[c] || state_of(a.state(c)) != kAcqStateReacq) continue;
+      d_last[c] = a.live_doppler(c, mode);
+      lost[c] = true;
+      ++lost_count;
+    }
+    a.idle(kPollCycles);
+  }
+  note("all 24 channels in REACQ %.1f epochs into the outage",
+       double(a.index() - outage) / kEpochSampleCount);
+  std::vector<unsigned> queued;
+  for (unsigned c = 0; c < kLoopChannels; ++c) {
+    const uint32_t value = a.state(c);
+    if (state_of(value) != kAcqStateReacq) {
+      error("channel %u: SEQ_CH_STATE 0x%08x in the outage, expected REACQ", c, value);
+    } else if (!(value & LNT_SEQ_CH_STATE_REQ_PENDING)) {
+      queued.push_back(c);
+    }
+  }
+  if (queued.size() != kAcqQueueDepth) {
+    error("%zu channels without REQ_PENDING behind a queue of %u entries", queued.size(), kAcqQueueDepth);
+  }
+  a.check_status(kAcqQueueDepth, false, 0, 0, "four channel requests queued, twenty pending");
+
+  // The signal returns, and PULL_IN outlasts every handoff
+  h.write(LNT_SEQ_DWELL_PULLIN, kQueueDwellPullin);
+  for (auto &p : params) p.start_tick = tb.rng.uniform() * lnt::kTicksPerFrame;
+  a.switch_signal(params);
+  h.write(LNT_CTRL, LNT_CTRL_TRACK_EN | LNT_CTRL_ACQ_EN | LNT_CTRL_DMA_EN);
+
+  std::vector<unsigned> order;
+  std::array<bool, kLoopChannels> done{};
+  std::array<unsigned, kLoopChannels> gen{};
+  std::array<unsigned, kLoopChannels> tries{};
+  bool retried = false;
+  const Cycle all_limit = tb.cycle + uint64_t(kLoopChannels) * 5000000;
+  while (order.size() < kLoopChannels) {
+    if (tb.cycle > all_limit) {
+      error("only %zu of 24 channels were handed off", order.size());
+      break;
+    }
+    for (unsigned c = 0; c < kLoopChannels; ++c) {
+      const uint32_t value = a.state(c);
+      const unsigned s = state_of(value);
+      if (done[c]) {
+        if (s != kAcqStateHandoff && s != kAcqStatePullIn) {
+          error("channel %u left PULL_IN after its handoff (SEQ_CH_STATE 0x%08x)", c, value);
+          done[c] = false;
+        }
+        continue;
+      }
+      tries[c] = std::max(tries[c], field(value, LNT_SEQ_CH_STATE_ACQ_TRIES_SHIFT,
+                                          LNT_SEQ_CH_STATE_ACQ_TRIES_MASK));
+      if (tries[c] != 0) retried = true;
+      if (s == kAcqStateReacq) continue;
+      if (std::find(order.begin(), order.end(), c) != order.end()) {
+        error("channel %u handed off a second time", c);
+        continue;
+      }
+      done[c] = true;
+      order.push_back(c);
+      if (s != kAcqStateHandoff && s != kAcqStatePullIn) {
+        error("channel %u left REACQ for state %u", c, s);
+        continue;
+      }
+      char what[48];
+      std::snprintf(what, sizeof what, "channel %u reacquired", c);
+      gen[c] = a.check_handoff(c, mode, c % satellites, search, d_last[c], what).gen;
+    }
+    a.idle(kPollCycles);
+  }
+
+  // The queued four first, in some order, then the pending twenty in turn.
+  // A failed attempt sends its request back to pending, out of turn.
+  std::string text;
+  bool in_turn = order.size() == kLoopChannels;
+  for (size_t k = 0; k < order.size(); ++k) {
+    text += " " + std::to_string(order[k]);
+    const bool first_four = std::find(queued.begin(), queued.end(), order[k]) != queued.end();
+    if ((k < kAcqQueueDepth) != first_four) in_turn = false;
+    if (k > kAcqQueueDepth) {
+      unsigned next = (order[k - 1] + 1) % kLoopChannels;
+      while (std::find(queued.begin(), queued.end(), next) != queued.end()) next = (next + 1) % kLoopChannels;
+      if (order[k] != next) in_turn = false;
+    }
+  }
+  note("handoff order:%s", text.c_str());
+  std::string retries;
+  for (unsigned c = 0; c < kLoopChannels; ++c) {
+    if (tries[c] != 0) retries += " " + std::to_string(c) + ":" + std::to_string(tries[c]);
+  }
+  if (retried) note("failed attempts before the handoff (channel:ACQ_TRIES):%s, so the order is not checked", retries.c_str());
+  if (!in_turn && !retried) error("the handoffs did not follow the queue and then round-robin channel order");
+
+  // Every request served, none left, each channel on the run of its handoff
+  a.idle_samples(2 * kEpochSampleCount);
+  a.check_status(0, false, 0, 0, "after the reacquisitions");
+  for (unsigned c = 0; c < kLoopChannels; ++c) {
+    const uint32_t value = a.state(c);
+    const uint32_t run = a.run_status(c);
+    const unsigned now_gen = field(run, LNT_NCO_STATUS_GEN_SHIFT, LNT_NCO_STATUS_GEN_MASK);
+    if (state_of(value) != kAcqStatePullIn || (value & LNT_SEQ_CH_STATE_REQ_PENDING) ||
+        (run & LNT_NCO_STATUS_RUN_MASK) != 2 || now_gen != gen[c]) {
+      error("channel %u: SEQ_CH_STATE 0x%08x and NCO_STATUS 0x%08x after the reacquisitions, expected "
+            "PULL_IN, running on generation %u of its handoff",
+            c, value, run, gen[c]);
+    }
+    if (h.read(LNT_SEQ_CH_EVENT(c)) & LNT_SEQ_CH_EVENT_ACQ_FAIL) error("channel %u: ACQ_FAIL set", c);
+    const std::deque<lnt::MeasRecord> &records = a.records(c);
+    if (records.empty() || records.back().header.gen != gen[c] || records.back().state != kAcqStatePullIn) {
+      error("channel %u: the last measurement record is not of the run of its handoff in PULL_IN", c);
+    }
+  }
+  a.finish(0);
+}
+
 }  // namespace
 
 LNT_TEST(acq_acquire_lock, 160000000) { run_acquire_lock(tb); }
@@ -705,5 +878,7 @@ LNT_TEST(acq_acquire_lock, 160000000) { run_acquire_lock(tb); }
 LNT_TEST(acq_reacq, 150000000) { run_reacq(tb); }
 
 LNT_TEST(acq_reacq_all, 300000000) { run_reacq_all(tb); }
+
+LNT_TEST(acq_reacq_all_queue, 200000000) { run_reacq_all_queue(tb); }
 
 }  // namespace lnt_tb
