@@ -547,8 +547,9 @@ those whose row says make test-long.
        of the +50 kHz bin alone with B1C at +49.9 kHz. Each result matches the
        acquisition model, and a detection lies within a bin of the truth (long, make test-long)
    * - acq_reacq_all_queue
-     - 24 mode 1 channels on four satellites, started at the truth, lose their
-       signal together while CTRL.ACQ_EN is 0, so four requests fill the queue
+     - 24 mode 1 channels on four satellites, started at the truth, hold PLL
+       lock past SEQ_DWELL_PLL and then lose their signal together while
+       CTRL.ACQ_EN is 0, so four requests fill the queue
        and twenty channels show REQ_PENDING. When the signal returns, every
        channel is handed off exactly once, each handoff checked against the
        specification, the acquisition model and the truth. The four queued
@@ -557,7 +558,7 @@ those whose row says make test-long.
        reacquisitions, so every channel must still be in PULL_IN on the
        generation of its handoff at the end, with ACQ_STATUS empty, no
        ACQ_FAIL and every loss counter at 0 (R15, long, make test-long). About
-       105 million core cycles, of which the 24 searches and confirmations take
+       107 million core cycles, of which the 24 searches and confirmations take
        89 million. Not run to its end yet
 
 Modes in closed loop

@@ -736,12 +736,24 @@ void run_reacq_all_queue(Bench &tb) {
     staging.start = s0 + 41 * c;
     a.host_start(c, staging);
   }
+  // Every channel holds both locks in PLL_LOCK past SEQ_DWELL_PLL, so each
+  // loss below is a loss of a declared lock
   const Cycle lock_limit = tb.cycle + 30 * kEpochSampleCount * 10;
-  for (unsigned c = 0; c < kLoopChannels; ++c) {
-    while (state_of(a.state(c)) != kAcqStatePllLock) {
-      if (tb.cycle > lock_limit) fail_now("channel %u did not reach PLL_LOCK", c);
-      a.idle(kPollCycles);
+  std::array<uint64_t, kLoopChannels> held_from{};
+  std::array<bool, kLoopChannels> held{};
+  unsigned declared = 0;
+  while (declared < kLoopChannels) {
+    if (tb.cycle > lock_limit) fail_now("only %u channels held PLL lock", declared);
+    declared = 0;
+    for (unsigned c = 0; c < kLoopChannels; ++c) {
+      const uint32_t value = a.state(c);
+      const bool locked = state_of(value) == kAcqStatePllLock && (value & LNT_SEQ_CH_STATE_PLL_LOCKED) &&
+                          (value & LNT_SEQ_CH_STATE_CODE_LOCKED);
+      if (locked && !held[c]) held_from[c] = a.index();
+      held[c] = locked;
+      if (held[c] && a.index() >= held_from[c] + (plan.dwell_pll + 2) * kEpochSampleCount) ++declared;
     }
+    a.idle_samples(kEpochSampleCount / 4);
   }
 
   // Outage with CTRL.ACQ_EN clear
