@@ -558,7 +558,7 @@ those whose row says make test-long.
        reacquisitions, so every channel must still be in PULL_IN on the
        generation of its handoff at the end, with ACQ_STATUS empty, no
        ACQ_FAIL and every loss counter at 0 (R15, long, make test-long). About
-       107 million core cycles, of which the 24 searches and confirmations take
+       111 million core cycles, of which the 24 searches and confirmations take
        89 million. Not run to its end yet
 
 Modes in closed loop
