@@ -134,6 +134,7 @@ lnt_dump, lnt_disc, lnt_loop or lnt_chan_seq.
 | error paths and races: FIFO_OVERFLOW from a burst of fast sample edges, with SAMPLE_GAP, the status bits, the interrupt, GAP in the records and clean records after the clear (fifo_overflow); counter clears and write-one-to-clear swept over the round while a counter counts (counter_race); CHIP_UNDERRUN on the code memory's own bench (162 underrun records); code words written just ahead of and behind running replicas with the specified outcome (code_write_live, in the simulator on the RTL of the previous landing) | `make test`, `make test-long` (code_write_live) |
 | acquisition: every host and sequencer result of acq_unit bit-exact to the model and within 0.3 tick and 250 Hz of the truth; one bin and pass take 32,038 to 32,332 cycles, so a full plus or minus 50 kHz search of 201 bins takes 0.134 s for B1I (8 passes) and 1.29 s for B1C (80 passes) at 400 MHz | `make test` (acq_unit) |
 | acquisition at the top level: host searches bit-exact to the model with the refusal counters, ACQ_DONE and the interrupt (acq_host); a B1C search beside 24 joint-mode channels with every loss and overflow counter at zero (acq_load); one B1I bin of 8 passes takes 256,118 cycles and one B1C bin of 80 passes 2,560,408 (acq_time); search, handoff and PLL lock for one B1I and one B1C channel started by ACQUIRE (acq_acquire_lock) | `make test` (acq_host, acq_load), `make test-long` (acq_time, acq_acquire_lock) |
+| reacquisition at the top level, at seed 1 in the simulator on this RTL, with the handoff check before its correction: acq_reacq hands a mode 1 channel off 496.2 Hz and 0.14 hypotheses from the truth after an outage and a failed search, and it holds PLL lock 0.66 Hz and 0.0008 tick from the truth (84.9 million core cycles). acq_reacq_all loses lock on all 24 channels behind four host requests, serves the host requests first and hands every channel off once in round-robin order, each handoff within 262.5 Hz and 0.49 hypotheses of the truth and matching the model, with every channel in PULL_IN or PLL_LOCK and every counter but STALE_DROP at 0 at the end (117.8 million core cycles, 89 million of them the 24 searches and confirmations) | `make test-long` (acq_reacq, acq_reacq_all) |
 | mode 1 reacquisition after a loss, 3 bins of 250 Hz around D_last at 60 dB-Hz: the acq_reacq handoff at seed 1 rebuilt from the test's stimulus gives the run's confirmation (h 1303, W_b 158,131) in the model, two bin steps below D_last and 504.1 Hz from the truth. Every 1 ms block of that confirmation snapshot holds an NH change 0.682 ms in, and the noise-free B1I power there is 3.07 times the power at the truth at plus or minus 500 Hz and 3.39 times at 625 Hz, so both searches end on their edge bins. Of 40 trials over code and NH phases, 30 were handed off on D_last, 1 one confirmation step away, 6 two steps and 3 four steps (491.8, 502.9 and 503.6 Hz from the truth), each of the last three with an NH change in all four blocks | `make reacq-study` |
 | boundary: every register of the unit windows against the specification's tables (regs_map), every interrupt source raised by its own event (irq_sources), every record kind in rings that wrap and split (dma_rings), both resets alone with channels tracking and an access in the release cycle and the first cycle after it (reset_smp_tracking, reset_core_tracking), the worst host code-SRAM access 24 cycles against the 64-cycle limit with all 24 channels restarting (host_wait) | `make test` |
 | line and branch coverage per unit, over the seven unit benches and 19 of the 39 top-level tests of make test (the other 20 did not run for lack of time): every unit at 95.5% to 100% of lines and 95.3% to 100% of branches with the excluded points left out, and 74.0% (lnt_disc) to 100% raw; every unhit point has its reason in `dv/cov/exclusions.txt`. 95 of 147 cover points hit, 46 of them unhit without a reason, so the target fails | `make coverage` |
@@ -156,8 +157,8 @@ lnt_dump, lnt_disc, lnt_loop or lnt_chan_seq.
 | The core clock misses 400 MHz by 56 ps at ideal clocks (64 endpoints) in the last synthesis of the landed RTL | the CORDIC iteration adders and the dump FLL products. Iterations split over two stages and a longer dump FLL pipeline brought a run to 5.2 ps short (1 endpoint, in lnt_dma) with 75 endpoints under 100 ps, but they change lnt_disc and lnt_dump and did not land, because the long tests could not be rerun on them. That tree also showed that the longer dump pipeline needs a symbol-queue reserve of 10 instead of 8: psum_loss overflowed the symbol queue with 8 |
 | The fixes for a loss of B1I power, for STALE_DROP at an ordinary loss of lock and for clearing CTRL.TRACK_EN did not land: joint_b1i_loss keeps SC_LOCKED and COHERENT after a 35 dB drop of B1I power, STALE_DROP can count one at an ordinary loss of lock, and clearing CTRL.TRACK_EN does not withdraw the requests of channels already stopped | each changes lnt_disc or lnt_chan_seq, and the long tests could not be rerun on them within the landing. The causes are known: the subcarrier lock metric is Jbar over Kbar, two B1I terms that fall together, and measured against the PLL prompt's signal power it clears SC_LOCKED 3 epochs after the drop on the loop bench; the sequencer's last request as it leaves tracking reaches lnt_loop after the stop has moved the generation on; TRACK_EN's fall stops only running and starting channels |
 | joint_coherent and joint_fallback are listed as failing | both failed when the host's register timing moved the start sample, which put the B1I replica phase at SC_ENABLE near the edge of the non-coherent subcarrier discriminator, where the tests' 10 Hz subcarrier branch could not hold SC_LOCKED in time. The tests now use a 25 Hz branch and joint_coherent_ci passes with it; neither long test has run to its end since |
-| acq_reacq_all and acq_reacq_all_queue are not shown passing, and acq_reacq has not run with its corrected handoff check | acq_reacq_all pulls in for 140 epochs and has not run to its end since. acq_reacq_all_queue is new and was started in the simulator but not run to its end. acq_reacq passed in the simulator at seed 1 on this RTL with a handoff check of 500 Hz from the truth, handed off 496.2 Hz from the truth and holding PLL lock 0.66 Hz and 0.0008 tick from it (84.9 million core cycles). An earlier partial run was handed off 504.1 Hz from the truth, which that check refused. Both handoffs lie two bin steps from D_last, as the specification allows in mode 1, and the check now counts its 500 Hz from the grid word nearest the truth (`make reacq-study` traces the case) |
-| acq_reacq_all can fail for a reason outside review case R15 | its 24 handoffs span about 220 epochs, and a channel handed off early leaves PULL_IN after its 140 epochs. A channel whose pull-in or PLL lock then fails, as a mode 1 handoff near 500 Hz can, goes back to REACQ and fails the test's last check. acq_reacq_all_queue holds every channel in PULL_IN past the last handoff |
+| acq_reacq_all_queue is not shown passing, and acq_reacq and acq_reacq_all have not run with the corrected handoff check | acq_reacq_all_queue is new and was started in the simulator but not run to its end. acq_reacq and acq_reacq_all passed at seed 1 on this RTL with a handoff check of 500 Hz from the truth, which the corrected check accepts wherever that one did. An earlier partial run of acq_reacq was handed off 504.1 Hz from the truth, which that check refused. Such a handoff lies two bin steps from D_last, as the specification allows in mode 1, and the check now counts its 500 Hz from the grid word nearest the truth (`make reacq-study` traces the case) |
+| acq_reacq_all can fail for a reason outside review case R15 | its 24 handoffs span about 215 epochs, and a channel handed off early leaves PULL_IN after its 140 epochs. A channel whose pull-in or PLL lock then fails, as a mode 1 handoff near 500 Hz can, goes back to REACQ and fails the test's last check. At seed 1 every channel held on. acq_reacq_all_queue holds every channel in PULL_IN past the last handoff |
 | The interface specification understates how far an NH change moves a B1I acquisition peak | it says up to about one bin step. With 1 ms blocks split in all four, the B1I power peaks 600 Hz or more from the truth (`make reacq-study`), so a search ends on an edge bin that lies closer than that, whatever the step. The handoff of a mode 1 request after a loss can lie floor((B - 1) / 2) DOPP_STEP + DOPP_STEP from D_last, so a request that reaches beyond 500 Hz (3 bins of more than 250 Hz, or 5 bins of 250 Hz) can be handed off beyond the 500 Hz that pull-in absorbs. Not changed in the specification |
 | late_update fails: with lnt_dump's integration output held over two dumps of two closed-loop pilot channels, LATE_UPDATE counts 2 as expected, but the one-record-per-channel assertions of lnt_disc and lnt_chan_seq fail when a channel's two queued integrations follow each other, and one channel ends 60 Hz off | the dump queue allows 32 integrations, and a late update needs a backlog, but lnt_disc and lnt_chan_seq assume one integration of a channel in flight; the specification does not state that limit. Not fixed |
 | The long tests of `make test-long` were not run on this tree | a run on a tree with this landing's changes and the unlanded lnt_disc, lnt_dump and lnt_chan_seq changes did not finish in the time (the simulator ran at under 6,000 cycles a second beside the other work); acq_time passed in it and psum_loss failed on the symbol-queue reserve named above |
