@@ -170,11 +170,11 @@ plan.
        stop), acq_unit (a channel left waiting while the queue is full),
        reacq_request (REQ_PENDING and CHAN_EVENT at the top level with the
        queue full). acq_reacq_all (make test-long) loses lock on all 24
-       channels at once at the top level; it has not run to its end with its
-       present pull-in. acq_reacq_all_queue (make test-long) does the same
-       with the engine off, so that channel requests fill the queue, and
-       checks that each channel is handed off once and that nothing is left
-       queued; it has not run to its end yet
+       channels at once at the top level and passed at seed 1 in the
+       simulator (117.8 million core cycles). acq_reacq_all_queue (make
+       test-long) does the same with the engine off, so that channel requests
+       fill the queue, and checks that each channel is handed off once and
+       that nothing is left queued; it has not run to its end yet
    * - R16. A secondary-code SRAM of 65,536 bits holds 36 pilot secondary codes,
        fewer than the 63 PRNs.
      - Minor
