@@ -224,8 +224,9 @@ Handoff AcqTop::check_handoff(unsigned channel, unsigned mode, unsigned satellit
   note("%s: handoff %.2f hypotheses and %.1f Hz from the truth", what, h_error, word_hz(w_error));
 
   // The handoff must fall within the half tick and 500 Hz that pull-in
-  // absorbs. In mode 1 we count the 500 Hz as the specified 250 Hz plus one
-  // bin step, from the grid word nearest the truth. When an NH change
+  // absorbs. In mode 1 the 500 Hz may also count, as the specified 250 Hz
+  // plus one bin step, from the grid word nearest the truth, when the truth
+  // lies within half a confirmation step of the grid. When an NH change
   // splits all four blocks of a snapshot, the B1I power peaks 600 Hz or more
   // from the truth, so both searches end on the edge of their bins, and the
   // bins are placed from D_last or DOPP_START, not from the truth.
@@ -245,9 +246,11 @@ Handoff AcqTop::check_handoff(unsigned channel, unsigned mode, unsigned satellit
     }
     const double moved = std::fabs(double(int32_t(w_b)) - nearest);
     const double reach = double(hz_word(250.0)) + double(search.dopp_step);
-    w_ok = moved <= reach;
-    note("%s: %.1f Hz from the grid word nearest the truth, at most %.1f Hz allowed", what,
-         word_hz(moved), word_hz(reach));
+    const bool on_grid_truth = nearest_error <= double(half_step) / 2.0;
+    if (on_grid_truth && moved <= reach) w_ok = true;
+    note("%s: the truth %.1f Hz from the nearest grid word, the handoff %.1f Hz from it (at most %.1f Hz "
+         "with the truth within half a confirmation step)",
+         what, word_hz(nearest_error), word_hz(moved), word_hz(reach));
   }
   if (h_error > 1.0 || !w_ok) {
     error("%s: the handoff lies %.2f hypotheses and %.1f Hz from the truth", what, h_error,
