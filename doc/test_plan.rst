@@ -559,7 +559,10 @@ those whose row says make test-long.
        generation of its handoff at the end, with ACQ_STATUS empty, no
        ACQ_FAIL and every loss counter at 0 (R15, long, make test-long). About
        111 million core cycles, of which the 24 searches and confirmations take
-       89 million. Not run to its end yet
+       89 million. Not run to its end yet: a simulator run at seed 1 was
+       stopped after 9 of the 24 handoffs (54.3 million core cycles) with no
+       error, all 24 channels in REACQ 37.4 epochs into the outage, 4 queued
+       and 20 pending, and the queued four handed off first
 
 Modes in closed loop
 --------------------

@@ -157,7 +157,7 @@ lnt_dump, lnt_disc, lnt_loop or lnt_chan_seq.
 | The core clock misses 400 MHz by 56 ps at ideal clocks (64 endpoints) in the last synthesis of the landed RTL | the CORDIC iteration adders and the dump FLL products. Iterations split over two stages and a longer dump FLL pipeline brought a run to 5.2 ps short (1 endpoint, in lnt_dma) with 75 endpoints under 100 ps, but they change lnt_disc and lnt_dump and did not land, because the long tests could not be rerun on them. That tree also showed that the longer dump pipeline needs a symbol-queue reserve of 10 instead of 8: psum_loss overflowed the symbol queue with 8 |
 | The fixes for a loss of B1I power, for STALE_DROP at an ordinary loss of lock and for clearing CTRL.TRACK_EN did not land: joint_b1i_loss keeps SC_LOCKED and COHERENT after a 35 dB drop of B1I power, STALE_DROP can count one at an ordinary loss of lock, and clearing CTRL.TRACK_EN does not withdraw the requests of channels already stopped | each changes lnt_disc or lnt_chan_seq, and the long tests could not be rerun on them within the landing. The causes are known: the subcarrier lock metric is Jbar over Kbar, two B1I terms that fall together, and measured against the PLL prompt's signal power it clears SC_LOCKED 3 epochs after the drop on the loop bench; the sequencer's last request as it leaves tracking reaches lnt_loop after the stop has moved the generation on; TRACK_EN's fall stops only running and starting channels |
 | joint_coherent and joint_fallback are listed as failing | both failed when the host's register timing moved the start sample, which put the B1I replica phase at SC_ENABLE near the edge of the non-coherent subcarrier discriminator, where the tests' 10 Hz subcarrier branch could not hold SC_LOCKED in time. The tests now use a 25 Hz branch and joint_coherent_ci passes with it; neither long test has run to its end since |
-| acq_reacq_all_queue is not shown passing, and acq_reacq and acq_reacq_all have not run with the corrected handoff check | acq_reacq_all_queue is new and was started in the simulator but not run to its end. acq_reacq and acq_reacq_all passed at seed 1 on this RTL with a handoff check of 500 Hz from the truth, which the corrected check accepts wherever that one did. An earlier partial run of acq_reacq was handed off 504.1 Hz from the truth, which that check refused. Such a handoff lies two bin steps from D_last, as the specification allows in mode 1, and the check now also counts its 500 Hz from the grid word nearest the truth when the truth lies within half a confirmation step of the grid (`make reacq-study` traces the case) |
+| acq_reacq_all_queue is not shown passing, and acq_reacq and acq_reacq_all have not run with the corrected handoff check | acq_reacq_all_queue is new, and its simulator run at seed 1 was stopped after 9 of the 24 handoffs (54.3 million core cycles of about 111 million) with no error, the four queued requests served first and the pending ones after them in round-robin order. acq_reacq and acq_reacq_all passed at seed 1 on this RTL with a handoff check of 500 Hz from the truth, which the corrected check accepts wherever that one did. An earlier partial run of acq_reacq was handed off 504.1 Hz from the truth, which that check refused. Such a handoff lies two bin steps from D_last, as the specification allows in mode 1, and the check now also counts its 500 Hz from the grid word nearest the truth when the truth lies within half a confirmation step of the grid (`make reacq-study` traces the case) |
 | acq_reacq_all can fail for a reason outside review case R15 | its 24 handoffs span about 215 epochs, and a channel handed off early leaves PULL_IN after its 140 epochs. A channel whose pull-in or PLL lock then fails, as a mode 1 handoff near 500 Hz can, goes back to REACQ and fails the test's last check. At seed 1 every channel held on. acq_reacq_all_queue holds every channel in PULL_IN past the last handoff |
 | The interface specification understates how far an NH change moves a B1I acquisition peak | it says up to about one bin step. With 1 ms blocks split in all four, the B1I power peaks 600 Hz or more from the truth (`make reacq-study`), so a search ends on an edge bin that lies closer than that, whatever the step. The handoff of a mode 1 request after a loss can lie floor((B - 1) / 2) DOPP_STEP + DOPP_STEP from D_last, so a request that reaches beyond 500 Hz (3 bins of more than 250 Hz, or 5 bins of 250 Hz) can be handed off beyond the 500 Hz that pull-in absorbs. Not changed in the specification |
 | late_update fails: with lnt_dump's integration output held over two dumps of two closed-loop pilot channels, LATE_UPDATE counts 2 as expected, but the one-record-per-channel assertions of lnt_disc and lnt_chan_seq fail when a channel's two queued integrations follow each other, and one channel ends 60 Hz off | the dump queue allows 32 integrations, and a late update needs a backlog, but lnt_disc and lnt_chan_seq assume one integration of a channel in flight; the specification does not state that limit. Not fixed |
