@@ -170,11 +170,12 @@ closed-loop tests found in the built design follow in a table of their own.
      - seq_unit (a pending request per channel, taken in turn, cancelled on a
        stop), acq_unit (a channel left waiting while the queue is full),
        reacq_request (REQ_PENDING and CHAN_EVENT at the top level with the
-       queue full), acq_reacq_all (make test-long: all 24 channels lose
-       their signal together behind four host requests and are handed off
-       again in turn, every request served once, 117.8 million core cycles in
-       the simulator), acq_reacq_all_queue (make test-long: the same from
-       PLL lock, with the queue full)
+       queue full). acq_reacq_all (make test-long) loses lock on all 24
+       channels at once at the top level and passed at seed 1 in the
+       simulator (117.8 million core cycles). acq_reacq_all_queue (make
+       test-long) does the same with the engine off, so that channel requests
+       fill the queue, and checks that each channel is handed off once and
+       that nothing is left queued; it has not run to its end yet
    * - R16. A secondary-code SRAM of 65,536 bits holds 36 pilot secondary codes,
        fewer than the 63 PRNs.
      - Minor
