@@ -402,6 +402,17 @@ of the specification. loop_b1c_lock passes on the present loops (36 million
 core cycles); loop_stall passed before the latest changes to the loops and has
 not been run since.
 
+A stop cuts the integration in progress, and that integration has no record,
+so the replay does not know the words its dump applied. Measurement records
+latched past the last dump the model had reached at the stop are therefore not
+compared. A symbol record that runs past such a dump is matched on its header,
+kind and tag, and its sums are left unchecked, unless the test reads the
+carrier and code words from the stopped channel and gives them to the replay
+(``LoopHarness::stop`` with ``read_words``). That is allowed only where the
+last dump applied no slew and no step, as in PLL_LOCK with the pilot confirmed.
+Symbols can run past a dump only in mode 4 with N not dividing 10, because
+elsewhere every symbol edge falls on a dump.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 80

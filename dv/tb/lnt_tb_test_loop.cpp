@@ -139,6 +139,13 @@ void Replay::close(unsigned channel) {
   ch.optional_from = ch.last_dump_sample + 1;
 }
 
+void Replay::close(unsigned channel, const lnt::ShadowValues &words) {
+  close(channel);
+  Channel &ch = channels_.at(channel);
+  ch.stop_words_valid = true;
+  ch.stop_words = words;
+}
+
 void Replay::set_generation(unsigned channel, unsigned gen) {
   channels_.at(channel).gen = int(gen & LNT_NCO_STATUS_GEN_MASK);
 }
@@ -201,13 +208,23 @@ void Replay::symbol_record(const lnt::SymbolRecord &record) {
 bool Replay::blocked() {
   for (unsigned c = 0; c < kLoopChannels; ++c) {
     Channel &ch = channels_[c];
-    if (!ch.tracked || ch.open_loop || ch.closed || model_.run_state(c) != lnt::kRunning) continue;
+    if (!ch.tracked || ch.open_loop || model_.run_state(c) != lnt::kRunning) continue;
+    if (ch.closed && !ch.stop_words_valid) continue;
     if (other_run(ch, model_.generation(c))) continue;
     const size_t target = ch.emitted + 1;
     if (ch.committed >= target) continue;
     if (ch.committed + 1 < target) ch.committed = target - 1;
-    if (ch.records.size() <= target) return true;
-    commit_next(c);
+    if (ch.records.size() > target) {
+      commit_next(c);
+      continue;
+    }
+    if (!ch.closed) return true;
+
+    // The stop cut the integration whose record would hold these words
+    model_.loop_commit(c, model_.generation(c), lnt::kFieldB1cFreq | lnt::kFieldB1iFreq | lnt::kFieldCodeFreq,
+                       ch.stop_words);
+    ch.committed = target;
+    ch.stop_words_valid = false;
   }
   return false;
 }
@@ -253,6 +270,7 @@ void Replay::collect() {
     // Past the last record the test has, the words after this dump are unknown
     if (ch.closed && ch.committed < k + 1) {
       ch.optional_from = std::min(ch.optional_from, intg.sample);
+      ch.unknown_words_from = std::min(ch.unknown_words_from, intg.sample);
     }
     if (k >= ch.records.size()) {
       if (!ch.closed) {
@@ -364,10 +382,21 @@ void Replay::match_meas(unsigned channel, bool final_pass) {
 void Replay::match_symbols(unsigned channel, bool final_pass) {
   Channel &ch = channels_[channel];
   while (!ch.model_symbols.empty() && !ch.symbols.empty()) {
-    const std::string diff =
-        lnt::compare_records(lnt::expected_symbol(ch.model_symbols.front()), ch.symbols.front());
+    const lnt::Symbol &symbol = ch.model_symbols.front();
+    lnt::SymbolRecord expected = lnt::expected_symbol(symbol);
+    const bool unknown = symbol.sample > ch.unknown_words_from;
+    if (unknown) {
+      expected.re = ch.symbols.front().re;
+      expected.im = ch.symbols.front().im;
+    }
+    const std::string diff = lnt::compare_records(expected, ch.symbols.front());
     if (!diff.empty()) {
       fail("channel %u symbol record differs, expected/seen:%s", channel, diff.c_str());
+    } else if (unknown) {
+      ++unchecked_symbols_;
+      note("replay: channel %u symbol ending at epoch %u matched without its sums, which ran past the "
+           "dump at sample %" PRIu64 " whose words no record gave",
+           channel, symbol.epoch, ch.unknown_words_from);
     } else {
       ++matched_symbols_;
     }
@@ -767,10 +796,21 @@ void LoopHarness::start(unsigned channel, const lnt::Staging &staging,
   staged[channel] = staging;
 }
 
-void LoopHarness::stop(unsigned channel) {
+void LoopHarness::stop(unsigned channel, bool read_words) {
   write(LNT_NCO_REG(channel, LNT_NCO_START), LNT_NCO_START_STOP);
   replay.at(last_index_ + 1, [channel](lnt::Track &model) { model.stop(channel); });
-  replay.close(channel);
+  if (read_words) {
+    // The first read takes the snapshot of the stopped context
+    const uint32_t block = LNT_NCO_REG(channel, 0);
+    read(block + LNT_NCO_B1C_PHASE);
+    lnt::ShadowValues words;
+    words.b1c_freq = read(block + LNT_NCO_B1C_FREQ);
+    words.b1i_freq = read(block + LNT_NCO_B1I_FREQ);
+    words.code_freq = read(block + LNT_NCO_CODE_FREQ);
+    replay.close(channel, words);
+  } else {
+    replay.close(channel);
+  }
   started[channel] = false;
 }
 
@@ -1044,9 +1084,9 @@ void LoopHarness::finish(const std::vector<unsigned> &counters_allowed) {
     meas_matched += replay.matched_meas(c);
   }
   note("records: %zu received, %" PRIu64 " dump and %" PRIu64 " measurement records and %" PRIu64
-       " symbols matched the replay; %" PRIu64 " epoch flags; AXI %" PRIu64
+       " symbols matched the replay (%" PRIu64 " symbols without their sums); %" PRIu64 " epoch flags; AXI %" PRIu64
        " bursts, at most %u and %u outstanding per ring, %" PRIu64 " stalled cycles",
-       received.size(), dumps, meas_matched, replay.matched_symbols(), epoch_flags,
+       received.size(), dumps, meas_matched, replay.matched_symbols(), replay.unchecked_symbols(), epoch_flags,
        tb.axi.bursts(), tb.axi.max_outstanding(0), tb.axi.max_outstanding(1),
        tb.axi.stalled_cycles());
 }

@@ -115,7 +115,12 @@ class Replay {
   // A channel that runs on its staged words (manual operation): its dump
   // records are matched by epoch, so a dropped record only goes missing
   void track_open_loop(unsigned channel);
+  // A stop. The integration it cuts has no record, so the words the last dump
+  // applied are unknown, unless the host read them from the stopped channel
+  // and passes them here. Symbols that run past a dump with unknown words are
+  // matched on their header, kind and tag only.
   void close(unsigned channel);
+  void close(unsigned channel, const lnt::ShadowValues &words);
   // Generation of the run the channel is tracked for (NCO_STATUS.GEN after its
   // GO). Records and model outputs of any other generation are left out, so a
   // restart can overtake the old run's records and work in flight.
@@ -137,6 +142,8 @@ class Replay {
   uint64_t matched_dumps(unsigned channel) const { return channels_[channel].matched_dumps; }
   uint64_t matched_meas(unsigned channel) const { return channels_[channel].matched_meas; }
   uint64_t matched_symbols() const { return matched_symbols_; }
+  // Symbols matched without their sums, past a dump whose words were unknown
+  uint64_t unchecked_symbols() const { return unchecked_symbols_; }
   // Integrations of an open-loop channel the model closed without a record
   uint64_t missing_dumps(unsigned channel) const { return channels_[channel].open_intg.size(); }
   const std::vector<lnt::DumpRecord> &dumps(unsigned channel) const {
@@ -159,6 +166,10 @@ class Replay {
     std::deque<lnt::Integration> open_intg;
     uint64_t last_dump_sample = 0;
     uint64_t optional_from = ~uint64_t(0);
+    // Dump sample after which the model ran on words no record or read gave
+    uint64_t unknown_words_from = ~uint64_t(0);
+    bool stop_words_valid = false;
+    lnt::ShadowValues stop_words;
     std::vector<lnt::DumpRecord> records;
     size_t emitted = 0;
     size_t committed = 0;
@@ -189,6 +200,7 @@ class Replay {
   uint64_t meas_from_ = ~uint64_t(0);
   uint64_t meas_until_ = 0;
   uint64_t matched_symbols_ = 0;
+  uint64_t unchecked_symbols_ = 0;
   unsigned errors_ = 0;
 };
 
@@ -232,7 +244,10 @@ class LoopHarness {
   // before_go runs after the staging writes, right before the GO write
   void start(unsigned channel, const lnt::Staging &staging,
              const std::function<void()> &before_go = nullptr);
-  void stop(unsigned channel);
+  // With read_words, the carrier and code words are read from the stopped
+  // channel and handed to the replay as those of the integration the stop cut.
+  // Only for a channel whose last dump applied no slew and no step.
+  void stop(unsigned channel, bool read_words = false);
   void set_sec_phase(unsigned channel, bool valid, unsigned offset);
   void set_nh_phase(unsigned channel, bool valid, unsigned offset);
   uint32_t seq_state(unsigned channel);
