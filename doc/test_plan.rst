@@ -644,6 +644,16 @@ the place of the mode_sweep test of the earlier plan.
      - Mode 4 to a confirmed pilot, then N = 7 across the 18,000-epoch frame
        wrap, with data symbols matched (R6, S5). Passed with the earlier
        20-epoch pull-in dwell, not rerun
+   * - b1c_symbol_stop
+     - Mode 4 from 5 Hz and 0.02 tick with a 16-epoch pull-in, N = 7 once the
+       pilot is confirmed, and a stop half an epoch after a symbol edge that
+       follows a 7-epoch dump by 1 to 6 epochs. The symbol ending at that edge
+       must be written and match the replay bit for bit, with the words read
+       after the stop, and those words must differ from the last record's.
+       make build/test/sim/b1c_symbol_stop.result passes at seed 1: the dump
+       at epoch 10368, the edge at 10370, 3 symbols matched in full, 14.9
+       million core cycles. The same run with the replay on the old words
+       failed on that symbol, as joint_b1c_data_wrap did
    * - joint_coherent
      - Mode 5 to COHERENT, with the combined delay valid in the records
        (R6, R13), from 40 Hz and 0.1 tick. The LOCK profile has a 25 Hz

@@ -507,6 +507,133 @@ void run_mode(Bench &tb, const ModeCase &mc) {
   note("%" PRIu64 " core cycles", tb.cycle);
 }
 
+// Epochs from a to b, both epoch counts, across the frame wrap
+unsigned epochs_ahead(unsigned a, unsigned b) {
+  return (b + lnt::kEpochsPerFrame - a) % lnt::kEpochsPerFrame;
+}
+
+// Signal epoch at the last delivered sample, which the channel's epoch count
+// follows to within its code error
+double truth_epoch(LoopHarness &h) {
+  return h.truth_ticks(0, h.last_index()) / double(lnt::kTicksPerEpoch);
+}
+
+// Mode 4 with N = 7 after the pilot is confirmed, stopped half an epoch after
+// a B1C data symbol that ended after the last dump
+void run_symbol_stop(Bench &tb) {
+  LoopHarness h(tb);
+  std::vector<lnt::SatelliteParams> params{random_satellite(tb.rng, kSignalCn0, -1.0)};
+  h.start_signal(params, 24000, 48000);
+  h.write(LNT_CTRL, LNT_CTRL_TRACK_EN);
+  h.load_satellite(0);
+  LoopChannel setup;
+  setup.mode = lnt::kModeB1cDataPilot;
+  setup.sym = true;
+  setup.tag = 0x64;
+  setup.profile_pullin = kPullinProfile;
+  setup.profile_lock = kLockProfile;
+  setup.profile_coherent = kCoherentProfile;
+  write_mode_profiles(h, setup.mode, setup.spacing_b1i, setup.spacing_b1c, 2);
+  ModeCase mc;
+  mc.mode = setup.mode;
+  mc.dwell_pullin = 16;
+  const SequencerPlan plan = mode_plan(mc);
+  h.write_sequencer(plan);
+  h.setup_dma(split_rings(15));
+  h.enable_measurements(true);
+  h.configure(0, setup);
+  h.set_sec_phase(0, true, 0);
+  h.watch_phases(0);
+  const uint64_t s0 = h.last_index() + 8000;
+  h.start(0, h.handoff(0, setup.mode, s0, 5.0, 0.02));
+
+  // EPOCHS 7 once the pilot is confirmed
+  Progress p;
+  const uint64_t limit = s0 + 90 * kEpochSampleCount;
+  bool pilot = false;
+  while (!pilot && h.last_index() < limit) {
+    h.wait_samples(kEpochSampleCount / 4);
+    if (!poll(h, 0, p)) return;
+    pilot = (p.value & LNT_SEQ_CH_STATE_PILOT_CONFIRMED) != 0;
+  }
+  if (!pilot) {
+    error("stimulus: the pilot was not confirmed within 90 epochs (SEQ_CH_STATE 0x%08x)", p.value);
+    return;
+  }
+  const uint32_t ch_mode = (setup.mode << LNT_CH_MODE_MODE_SHIFT) | (7u << LNT_CH_MODE_EPOCHS_SHIFT) |
+                           LNT_CH_MODE_DUMP_REC_EN | LNT_CH_MODE_SYM_EN;
+  h.write(LNT_CH_MODE(0), ch_mode);
+  h.replay.at(h.last_index() + 1, [ch_mode](lnt::Track &model) { model.write(LNT_CH_MODE(0), ch_mode); });
+  note("EPOCHS 7 written at sample %" PRIu64 " in state %u", h.last_index(), p.state);
+
+  // A 7-epoch dump after which a symbol edge comes before the next dump
+  unsigned last_dump = 0;
+  unsigned edge = 0;
+  size_t seen = h.replay.dumps(0).size();
+  bool found = false;
+  while (!found && h.last_index() < limit + 40 * kEpochSampleCount) {
+    h.wait_samples(kEpochSampleCount / 4);
+    if (!poll(h, 0, p)) return;
+    const std::vector<lnt::DumpRecord> &dumps = h.replay.dumps(0);
+    for (; seen < dumps.size(); ++seen) {
+      if (dumps[seen].epochs != 7) continue;
+      last_dump = dumps[seen].header.epoch;
+      const unsigned to_edge = (lnt::kEpochsPerB1cSymbol - last_dump % lnt::kEpochsPerB1cSymbol) %
+                               lnt::kEpochsPerB1cSymbol;
+      if (to_edge >= 1 && to_edge <= 6) {
+        edge = (last_dump + to_edge) % lnt::kEpochsPerFrame;
+        found = true;
+      }
+    }
+  }
+  if (!found) {
+    error("stimulus: no 7-epoch dump with a symbol edge before the next dump");
+    return;
+  }
+  const double stop_at = double(epochs_ahead(last_dump, edge)) + 0.5;
+  const double frame = lnt::kEpochsPerFrame;
+  while (std::fmod(truth_epoch(h) - double(last_dump) + 1.5 * frame, frame) - 0.5 * frame < stop_at) {
+    h.wait_samples(kEpochSampleCount / 8);
+  }
+  note("stop at sample %" PRIu64 ", signal epoch %.2f, after the dump at epoch %u and the symbol edge at %u",
+       h.last_index(), std::fmod(truth_epoch(h), lnt::kEpochsPerFrame), last_dump, edge);
+  // PLL_LOCK with the pilot confirmed commits no slew and no step, so the
+  // words read after the stop are all the last dump applied
+  h.stop(0, true);
+  h.finish({});
+
+  // The stop cut the integration after that dump, and the symbol ending at
+  // the edge was written
+  const lnt::DumpRecord &last = h.replay.dumps(0).back();
+  if (last.header.epoch != last_dump || last.epochs != 7) {
+    error("stimulus: the last dump record ends at epoch %u after %u epochs, expected %u after 7",
+          last.header.epoch, last.epochs, last_dump);
+  }
+  bool edge_symbol = false;
+  for (const RingRecord &record : h.received) {
+    const lnt::RecordHeader header = lnt::parse_header(record.words.at(0));
+    if (header.type == lnt::kRecordSymbol && header.epoch == edge) edge_symbol = true;
+  }
+  if (!edge_symbol) error("stimulus: no symbol record ends at epoch %u", edge);
+
+  // Words in force after the last dump, against those the last record gave
+  const uint32_t block = LNT_NCO_REG(0, 0);
+  h.read(block + LNT_NCO_B1C_PHASE);
+  const uint32_t b1c_freq = h.read(block + LNT_NCO_B1C_FREQ);
+  const uint32_t code_freq = h.read(block + LNT_NCO_CODE_FREQ);
+  note("words after the dump at epoch %u: B1C 0x%08x, code 0x%08x; in the last record: B1C 0x%08x, code 0x%08x",
+       last_dump, b1c_freq, code_freq, last.b1c_freq, last.code_freq);
+  if (b1c_freq == last.b1c_freq && code_freq == last.code_freq) {
+    error("stimulus: the dump at epoch %u left the words unchanged", last_dump);
+  }
+  if (h.replay.matched_symbols() < 2) error("stimulus: %" PRIu64 " symbols matched", h.replay.matched_symbols());
+  if (h.replay.unchecked_symbols() != 0) {
+    error("%" PRIu64 " symbols matched without their sums, although the words after the last dump were read",
+          h.replay.unchecked_symbols());
+  }
+  note("%" PRIu64 " core cycles", tb.cycle);
+}
+
 }  // namespace
 
 // Mode 1 to PLL lock with the NH phase found by bit sync
@@ -615,5 +742,9 @@ LNT_TEST(joint_b1i_loss, 100000000) {
   mc.fallback = ModeCase::Fallback::kB1iPower;
   run_mode(tb, mc);
 }
+
+// Mode 4 with N = 7, stopped just after a B1C data symbol that ended after
+// the last dump, so part of that symbol ran on the words the last dump applied
+LNT_TEST(b1c_symbol_stop, 30000000) { run_symbol_stop(tb); }
 
 }  // namespace lnt_tb
