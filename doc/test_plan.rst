@@ -642,8 +642,13 @@ the place of the mode_sweep test of the earlier plan.
        (S4). Passes
    * - joint_b1c_data_wrap
      - Mode 4 to a confirmed pilot, then N = 7 across the 18,000-epoch frame
-       wrap, with data symbols matched (R6, S5). Passed with the earlier
-       20-epoch pull-in dwell, not rerun
+       wrap, with data symbols matched (R6, S5). With the 50-epoch pull-in
+       dwell, seed 1 failed on its last symbol, which ended one epoch after
+       the last dump and before the stop, because the replay ran that epoch on
+       the words of the integration before. The test now reads the words after
+       the stop, and make build/test/sim/joint_b1c_data_wrap.result passes at
+       seed 1: 65 dump records, 91 measurement records and 8 symbols matched
+       in full, 36.3 million core cycles
    * - b1c_symbol_stop
      - Mode 4 from 5 Hz and 0.02 tick with a 16-epoch pull-in, N = 7 once the
        pilot is confirmed, and a stop half an epoch after a symbol edge that

@@ -493,6 +493,10 @@ void run_mode(Bench &tb, const ModeCase &mc) {
   }
   const uint32_t late = h.counter(LNT_CNT_LATE_UPDATE);
   if (late != 0) error("LATE_UPDATE reads %u", late);
+  // With N = 7 a symbol can end between the last dump and the stop. The
+  // channel is in PLL_LOCK with the pilot confirmed, where no slew or step is
+  // committed, so the words read after the stop let the replay check it.
+  if (done && mc.epochs_after_pilot != 0) h.stop(0, true);
   h.finish({});
   if (h.replay.matched_dumps(0) < mc.min_dumps) {
     error("stimulus: only %" PRIu64 " dump records matched", h.replay.matched_dumps(0));
