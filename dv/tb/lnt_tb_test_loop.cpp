@@ -807,6 +807,9 @@ void LoopHarness::stop(unsigned channel, bool read_words) {
     words.b1c_freq = read(block + LNT_NCO_B1C_FREQ);
     words.b1i_freq = read(block + LNT_NCO_B1I_FREQ);
     words.code_freq = read(block + LNT_NCO_CODE_FREQ);
+    // The record of a dump just before the stop may still be in the rings.
+    // The model waits for it here, so the words read go to the dump after it.
+    wait_samples(kEpochSampleCount / 8);
     replay.close(channel, words);
   } else {
     replay.close(channel);

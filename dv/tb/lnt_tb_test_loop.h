@@ -245,8 +245,9 @@ class LoopHarness {
   void start(unsigned channel, const lnt::Staging &staging,
              const std::function<void()> &before_go = nullptr);
   // With read_words, the carrier and code words are read from the stopped
-  // channel and handed to the replay as those of the integration the stop cut.
-  // Only for a channel whose last dump applied no slew and no step.
+  // channel and handed to the replay as those of the integration the stop cut,
+  // once the records of the dumps before the stop have arrived. Only for a
+  // channel whose last dump applied no slew and no step.
   void stop(unsigned channel, bool read_words = false);
   void set_sec_phase(unsigned channel, bool valid, unsigned offset);
   void set_nh_phase(unsigned channel, bool valid, unsigned offset);
