@@ -132,6 +132,7 @@ void run_track_cases(LoopHarness &h, const std::vector<lnt::SatelliteParams> &sa
 
   const uint32_t late = h.counter(LNT_CNT_LATE_UPDATE);
   if (late != 0) error("LATE_UPDATE reads %u", late);
+  if (limits.at_end) limits.at_end();
   h.finish({});
   for (unsigned c = 0; c < cases.size(); ++c) {
     const uint64_t wanted = uint64_t(limits.epochs) - 3;

@@ -26,6 +26,8 @@ struct TrackLimits {
   double code_limit_ticks = 0.1;
   // Runs once every channel is running, before the rest of the run
   std::function<void(uint64_t s0)> during;
+  // Runs after the last state check, before the channels are stopped
+  std::function<void()> at_end;
 };
 
 // Channel c runs case c with its own pull-in and lock profiles (2c and 2c + 1),
