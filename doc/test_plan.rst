@@ -430,8 +430,19 @@ not been run since.
    * - b1i_doppler_ends
      - Legacy B1I at +49.9 kHz and -49.9 kHz apparent Doppler, each moving
        outward at 300 Hz/s (about 6 g), tracked for 14 epochs in PULL_IN from
-       handoffs 40 Hz and 0.1 tick off, with the checks of spacing_track.
-       Joint mode at these Doppler values is not run yet (long, make test-long)
+       handoffs 40 Hz and 0.1 tick off, with the checks of spacing_track
+       (long, make test-long)
+   * - joint_doppler_ends
+     - Joint mode at +49.9 kHz and -49.9 kHz apparent B1C Doppler, the carrier
+       its loop controls (B1I at 109/110 of that, 49.45 kHz), each moving
+       outward at 300 Hz/s, tracked for 14 epochs from handoffs 40 Hz and 0.1
+       tick off, with the checks of spacing_track and STALE_DROP at 0 before
+       the channels are stopped. The 70-epoch pull-in dwell keeps both channels
+       in PULL_IN, where mode 5 tracks the B1I prompt with the subcarrier
+       branch open, so the pilot PLL, the subcarrier loop and COHERENT are not
+       run at these Doppler values. At seed 1 in the simulator the last records
+       are 3.39 Hz and -0.0284 tick off (+49.9 kHz) and -4.61 Hz and 0.0148
+       tick off (-49.9 kHz), 5.94 million core cycles (long, make test-long)
    * - late_update
      - Two pilot channels in closed loop with the integration output held
        over two dumps. LATE_UPDATE counts exactly one late update per channel,
