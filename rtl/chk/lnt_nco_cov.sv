@@ -14,15 +14,15 @@ module lnt_nco_cov
   // leaves them unused, so its lint is off for the covergroups
   /* verilator lint_off UNUSEDSIGNAL */
   /* verilator lint_off VARHIDDEN */
-  covergroup length_cg;
-    mode_cp: coverpoint mode {
+  covergroup length_cg with function sample (mode_e lane_mode, logic [EPOCHS_W-1:0] lane_epochs);
+    mode_cp: coverpoint lane_mode {
       bins b1i_legacy = {MODE_B1I_LEGACY};
       bins b1i_bpsk_like = {MODE_B1I_BPSK_LIKE};
       bins b1c_pilot = {MODE_B1C_PILOT};
       bins b1c_data_pilot = {MODE_B1C_DATA_PILOT};
       bins joint = {MODE_JOINT};
     }
-    epochs_cp: coverpoint epochs {
+    epochs_cp: coverpoint lane_epochs {
       bins n1 = {1};
       bins n2 = {2};
       bins n4 = {4};
@@ -40,7 +40,7 @@ module lnt_nco_cov
 
   always_ff @(posedge clk) begin
     if (rst_n && dump) begin
-      lengths.sample();
+      lengths.sample(mode, epochs);
     end
   end
 
