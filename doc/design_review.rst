@@ -175,7 +175,8 @@ closed-loop tests found in the built design follow in a table of their own.
        simulator (117.8 million core cycles). acq_reacq_all_queue (make
        test-long) does the same with the engine off, so that channel requests
        fill the queue, and checks that each channel is handed off once and
-       that nothing is left queued; it has not run to its end yet
+       that nothing is left queued; passed at seed 1 in the simulator
+       (110.5 million core cycles)
    * - R16. A secondary-code SRAM of 65,536 bits holds 36 pilot secondary codes,
        fewer than the 63 PRNs.
      - Minor

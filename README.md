@@ -114,15 +114,15 @@ and are reported as known issues without failing `make test`.
 ## Measured results
 
 The RTL of this tree is the one the long tests ran on: every test of
-`make test-long` ran on it in the simulator at seed 1, and all but one to its
-end. Where a test's own code changed after its run, the row says so.
+`make test-long` ran to its end on it, in the simulator at seed 1. Where a
+test's own code changed after its run, the row says so.
 
 | result | make target |
 |---|---|
 | 8 model self-tests, 47 top-level tests (35 of them in the simulator only) and 7 unit testbenches (acq_unit in Verilator only). In the clean-clone CI run of this tree: 77 passed, 3 known (pullin_unit in both simulators and the model test test_lock_model) and 0 failed | `make test` |
 | CI on 2 cores: a clean-clone run of `.ci/run` held to two cores (nproc 2), with HOME empty, took 5,997 s (100.0 minutes) and passed: lint, elaboration and the start-write proof, make test 76 passed and 2 known (pullin_unit in both simulators), mutants 36 of 36. That was the tree before the last merges, which add the delivery proof to CI (56 s), lengths_all_modes (1.1 million core cycles), the model test test_lock_model and changes to the loop and sequencer benches. The other six cores were busy with long tests and a coverage run meanwhile | `.ci/run` |
 | CI on more cores: a clean-clone run of `.ci/run` of this tree held to six cores, with HOME empty and one or two other simulations on those cores, took 2,694 s (44.9 minutes) and passed: lint, elaboration, both formal proofs (61 s and 30 s), make test 77 passed and 3 known, mutants 36 of 36 (M010, M020 and M031 proved). No run on eight cores was made | `.ci/run` |
-| the 26 long tests, in the simulator on this RTL at seed 1: 24 passed, late_update failed as listed, and acq_reacq_all_queue had not ended when this was written (98.7 million core cycles in, 23 of 24 channels handed off again, every check so far passed). Core cycles in millions: acq_reacq_all 117.8, joint_fallback 92.1, acq_reacq 84.9, joint_b1i_loss 64.5, joint_bpsk_bit_sync 60.0, joint_b1i_legacy 58.4, zero_doppler_loop 54.7, joint_coherent 44.1, acq_acquire_lock 42.7, loop_stall 36.5, joint_b1c_data_wrap 36.4, loop_b1c_lock 36.1, joint_bpsk_like 29.3, joint_coherent_ci 24.5, acq_time 15.0, b1c_symbol_stop 14.9, full_load 11.3, acq_edge_bins 8.6, corr_smp_formats 7.9, psum_loss 7.4, b1i_doppler_ends 5.9, joint_doppler_ends 5.9, spacing_track 5.2, late_update 4.8, code_write_live 3.1. joint_fallback, joint_b1c_data_wrap, b1c_symbol_stop, joint_doppler_ends and joint_coherent_ci (rerun, 24.5 again) ran on their present code. The others ran before three testbench changes: a mode 5 run also waits for the pilot polarity before it ends, a top-level test ends at its 30th error (no passing run is affected), and the handoff check of the acquisition tests accepts a mode 1 handoff up to one bin step further (acq_reacq was handed off 496.2 Hz from the truth, inside the old bound) | `make test-long` |
+| the 26 long tests, in the simulator on this RTL at seed 1: 25 passed and late_update failed as listed. Core cycles in millions: acq_reacq_all 117.8, acq_reacq_all_queue 110.5, joint_fallback 92.1, acq_reacq 84.9, joint_b1i_loss 64.5, joint_bpsk_bit_sync 60.0, joint_b1i_legacy 58.4, zero_doppler_loop 54.7, joint_coherent 44.1, acq_acquire_lock 42.7, loop_stall 36.5, joint_b1c_data_wrap 36.4, loop_b1c_lock 36.1, joint_bpsk_like 29.3, joint_coherent_ci 24.5, acq_time 15.0, b1c_symbol_stop 14.9, full_load 11.3, acq_edge_bins 8.6, corr_smp_formats 7.9, psum_loss 7.4, b1i_doppler_ends 5.9, joint_doppler_ends 5.9, spacing_track 5.2, late_update 4.8, code_write_live 3.1. joint_fallback, joint_b1c_data_wrap, b1c_symbol_stop, joint_doppler_ends, acq_reacq_all_queue and joint_coherent_ci (rerun, 24.5 again) ran on their present code. The others ran before three testbench changes: a mode 5 run also waits for the pilot polarity before it ends, a top-level test ends at its 30th error (no passing run is affected), and the handoff check of the acquisition tests accepts a mode 1 handoff up to one bin step further (acq_reacq was handed off 496.2 Hz from the truth, inside the old bound) | `make test-long` |
 | targets 1 and 2: full_load runs 24 joint-mode channels in closed loop, beside a 201-bin B1C search, with the AXI4 write channels stalled for random spans of 1 to 800 cycles. The channels are all in a subcarrier state (SC_ENABLE or later) before the measured 20.25 ms window and all in COHERENT by its end. Every loss and overflow counter reads 0, LATE_UPDATE too, and 648 dump, 624 measurement and 24 B1I symbol records match the model bit for bit. The record FIFO peaked at 260 of its 1,024 words in the window (DMA_FIFO_PEAK), the peak of this stimulus, not the worst burst of review case R20 | `make full-load`, `make test-long` |
 | the same at CI length: full_load_ci measures a 2.25 ms window with all 24 channels in SC_ENABLE or AMBIGUITY, every counter 0 and every record bit-exact; recfifo_peak checks the peak register (492 words with both write channels held, held through the drain, 0 after a write on an empty FIFO) | `make test` |
 | joint mode from a host start to COHERENT with the combined delay checked against the signal, in CI: joint_coherent_fast (2 Hz, 0.005 tick and both carrier phases 0.05 cycle off, a 3-epoch pull-in, the shortest dwells) reaches COHERENT 6.0 epochs after the start and its end after 13.1, with 8 records in COHERENT within 0.0118 T_s of the signal's code delay (5.7 million core cycles). On the reference channel of the model, with each handoff error drawn up to twice the test's, 1,000 of 1,000 random starts reach its end within 18 epochs | `make test`, model test test_joint_start |
@@ -164,7 +164,7 @@ end. Where a test's own code changed after its run, the row says so.
 | late_update fails: with lnt_dump's integration output held over two dumps, LATE_UPDATE counts 2 as expected, but the one-record-per-channel assertions of lnt_disc and lnt_chan_seq fail when a channel's two queued integrations follow each other, and one channel ends 60 Hz off | the dump queue allows 32 integrations and a late update needs a backlog, but lnt_disc and lnt_chan_seq assume one integration of a channel in flight; the specification does not state that limit. Not fixed |
 | `make coverage` fails: 27 of the 47 top-level tests of make test did not run, and 47 lines and branches and 20 cover points that those runs aim at are unhit without a reason | the coverage build runs at about 3,300 core cycles a second, and the run was stopped after 48 minutes; the reasons in `dv/cov/exclusions.txt` that speak of "this set" are from an earlier run |
 | The handoff section of the specification understates how far an NH sign change moves the B1I peak: with 1 ms blocks it reaches 600 Hz or more | a mode 1 request after a loss whose grid reaches beyond 500 Hz from D_last (5 bins of 250 Hz, or 3 bins of more than 250 Hz) could be handed off past what pull-in absorbs; `make reacq-study` shows the 504 Hz case of acq_reacq |
-| acq_reacq_all does not check that no channel is handed off twice or that the queue ends empty, and a channel that fails its pull-in could fail it for a reason outside R15 | acq_reacq_all_queue checks both, with the engine off so that channel requests fill the queue and had not run to its end when this was written |
+| acq_reacq_all does not check that no channel is handed off twice or that the queue ends empty, and a channel that fails its pull-in could fail it for a reason outside R15 | acq_reacq_all_queue checks both, with the engine off so that channel requests fill the queue; it passed (110.5 million core cycles), and acq_reacq_all is kept beside it |
 | Joint mode at plus or minus 49.9 kHz is tested in PULL_IN only, and CHIP_UNDERRUN is not raised at the top level | reaching COHERENT takes about 60 epochs, past the length of joint_doppler_ends; the refill of the prefetch buffers has the SRAM port first, so no event at the ports causes an underrun, and the code memory's own bench raises it |
 | B1C data symbol records do not appear in full_load | the specification forms them in mode 4 only, and full_load runs every channel in joint mode |
 | psum_loss reaches the partial-sum loss path only by holding lnt_dump's outputs from the testbench | the dump queue drops integrations rather than hold lnt_dump back, and the record path drops records rather than hold the queue, so no port stall reaches the FIFOs |
