@@ -137,11 +137,11 @@ module lnt_disc_fll
     return sum;
   endfunction
 
-  function automatic logic signed [HIGH_W-1:0] join_high(classes_t classes,
-                                                         logic [CARRY_W-1:0] carry);
+  // High half of the classes without the carry of the low half
+  function automatic logic signed [HIGH_W-1:0] join_high(classes_t classes);
     logic signed [HIGH_W-1:0] sum;
     logic signed [S_W-1:0] term;
-    sum = signed'(HIGH_W'(carry));
+    sum = '0;
     for (int unsigned c = 0; c < CLASSES; c++) begin
       term = S_W'(classes[c]) <<< (c * PIECE_W);
       sum  = sum + HIGH_W'(term >>> LOW_W);
@@ -182,6 +182,8 @@ module lnt_disc_fll
   classes_t cross_q;
   logic [LOW_W+CARRY_W-1:0] dot_low_q;
   logic [LOW_W+CARRY_W-1:0] cross_low_q;
+  logic signed [HIGH_W-1:0] dot_high_q;
+  logic signed [HIGH_W-1:0] cross_high_q;
 
   // Offsets after the start
   always_ff @(posedge clk) begin
@@ -306,21 +308,25 @@ module lnt_disc_fll
     end
   end
 
-  // S from its classes, low half first
+  // S from its classes: both halves, then the carry of the low half
   always_ff @(posedge clk) begin
     if (at_q[AT_JOIN_LOW]) begin
-      dot_low_q   <= join_low(dot_q);
+      dot_low_q <= join_low(dot_q);
       cross_low_q <= join_low(cross_q);
+      dot_high_q <= join_high(dot_q);
+      cross_high_q <= join_high(cross_q);
     end
   end
 
   always_ff @(posedge clk) begin
     if (at_q[AT_JOIN_HIGH]) begin
       s_re <= signed'({
-        (FLL_W - LOW_W)'(join_high(dot_q, dot_low_q[LOW_W+:CARRY_W])), dot_low_q[LOW_W-1:0]
+        (FLL_W - LOW_W)'(dot_high_q + signed'(HIGH_W'(dot_low_q[LOW_W+:CARRY_W]))),
+        dot_low_q[LOW_W-1:0]
       });
       s_im <= signed'({
-        (FLL_W - LOW_W)'(join_high(cross_q, cross_low_q[LOW_W+:CARRY_W])), cross_low_q[LOW_W-1:0]
+        (FLL_W - LOW_W)'(cross_high_q + signed'(HIGH_W'(cross_low_q[LOW_W+:CARRY_W]))),
+        cross_low_q[LOW_W-1:0]
       });
     end
   end

@@ -47,9 +47,11 @@ module lnt_disc_lock
   localparam int unsigned AT_NOISE_SCALE = AT_NOISE_VALID + 2;
   localparam int unsigned AT_NOISE_DONE = AT_NOISE_VALID + 4;
 
-  // State read and write-back
-  localparam int unsigned AT_READ = AT_CHAIN - 2;
-  localparam int unsigned AT_HOLD = AT_CHAIN - 1;
+  // State read and write-back. The chain operands are registered a cycle
+  // ahead of the chain, so the state is held from AT_CHAIN - 1.
+  localparam int unsigned AT_READ = AT_CHAIN - 3;
+  localparam int unsigned AT_HOLD = AT_CHAIN - 2;
+  localparam int unsigned AT_OPERANDS = AT_CHAIN - 1;
   localparam int unsigned AT_WRITE = AT_CHAIN + 10;
 
   // C/N0
@@ -76,6 +78,10 @@ module lnt_disc_lock
 
   if ((AT_PILOT_VALID >= AT_CHAIN) || (AT_B1I_VALID >= AT_CHAIN)) begin : g_power_check
     $error("lnt_disc_lock: a power arrives after the smoothing chain starts");
+  end
+
+  if (AT_NOISE_DONE != AT_OPERANDS) begin : g_noise_check
+    $error("lnt_disc_lock: the scaled noise is not ready as the chain operands are taken");
   end
 
   if ((AT_PLL_METRIC < AT_CHAIN + 9) || (AT_SC_METRIC < AT_CHAIN + 10) ||
@@ -167,10 +173,9 @@ module lnt_disc_lock
   operand_t pilot_sum_q;
   operand_t pilot_diff_q;
   operand_t noise_delay_q[2];
-  operand_t noise_q;
   logic signed [NINE_W-1:0] nine;
   logic signed [NINE_W-1:0] noise_times_eight;
-  logic noise_pilot;
+  logic noise_pilot_q;
   operand_t noise_extra;
   operand_t noise_scaled;
 
@@ -182,9 +187,13 @@ module lnt_disc_lock
   chain_t chain_q[CHAIN_STAGES];
   logic issue_valid;
   chain_t issue;
+  logic issue_pilot;
+  logic issue_valid_q;
+  chain_t issue_q;
   operand_t issue_sample;
-  operand_t issue_state;
-  operand_t late_state;
+  operand_t issue_sample_q;
+  operand_t issue_state_q;
+  operand_t late_state_q;
   operand_t delta;
   operand_t shifted_q;
   operand_t smoothed;
@@ -271,8 +280,12 @@ module lnt_disc_lock
     noise_delay_q[1] <= noise_delay_q[0];
   end
 
-  assign noise_pilot = info_q[at_slot[AT_NOISE_SCALE]].pilot;
-  assign noise_extra = noise_pilot ? OPERAND_W'(nine >>> 6) : operand_t'(0);
+  // The pilot flag is registered a cycle early to keep the slot lookup off the add
+  always_ff @(posedge clk) begin
+    noise_pilot_q <= info_q[at_slot[AT_NOISE_SCALE-1]].pilot;
+  end
+
+  assign noise_extra = noise_pilot_q ? OPERAND_W'(nine >>> 6) : operand_t'(0);
 
   lnt_disc_add #(
       .WIDTH(OPERAND_W),
@@ -284,12 +297,6 @@ module lnt_disc_lock
       .b       (noise_extra),
       .sum     (noise_scaled)
   );
-
-  always_ff @(posedge clk) begin
-    if (at_valid[AT_NOISE_DONE]) begin
-      noise_q <= noise_scaled;
-    end
-  end
 
   // Smoothed sums of the channel
   lnt_ram_1r1w #(
@@ -312,27 +319,30 @@ module lnt_disc_lock
     end
   end
 
-  // Chain issue, one sum per cycle
+  // Chain operands, one sum per cycle, registered the cycle before the issue
   always_comb begin
     issue_valid = 1'b0;
     issue = '0;
+    issue_pilot = 1'b0;
     for (int unsigned s = 0; s < NUM_STEPS; s++) begin
-      if (at_valid[AT_CHAIN+s]) begin
+      if (at_valid[AT_OPERANDS+s]) begin
         issue_valid = 1'b1;
         issue = chain_t'{
             step: step_e'(s),
-            first: info_q[at_slot[AT_CHAIN+s]].first,
-            shift: info_q[at_slot[AT_CHAIN+s]].shift
+            first: info_q[at_slot[AT_OPERANDS+s]].first,
+            shift: info_q[at_slot[AT_OPERANDS+s]].shift
         };
+        issue_pilot = info_q[at_slot[AT_OPERANDS+s]].pilot;
       end
     end
   end
 
+  // The noise sample is taken straight from its add, on the cycle it is done
   always_comb begin
     case (issue.step)
-      STEP_NOISE: issue_sample = noise_q;
-      STEP_POWER: issue_sample = info_q[at_slot[AT_CHAIN+1]].pilot ? pilot_sum_q : b1i_sum_q;
-      STEP_REAL: issue_sample = info_q[at_slot[AT_CHAIN+2]].pilot ? pilot_diff_q : b1i_diff_q;
+      STEP_NOISE: issue_sample = noise_scaled;
+      STEP_POWER: issue_sample = issue_pilot ? pilot_sum_q : b1i_sum_q;
+      STEP_REAL: issue_sample = issue_pilot ? pilot_diff_q : b1i_diff_q;
       default: issue_sample = b1i_diff_q;
     endcase
   end
@@ -346,19 +356,33 @@ module lnt_disc_lock
     endcase
   endfunction
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_valid_q <= 1'b0;
+    end else begin
+      issue_valid_q <= issue_valid;
+    end
+  end
+
   // A first record loads its samples: the chain adds them to zero
-  assign issue_state = issue.first ? operand_t'(0) : state_field(hold_q, issue.step);
+  always_ff @(posedge clk) begin
+    issue_q <= issue;
+    if (issue_valid) begin
+      issue_sample_q <= issue_sample;
+      issue_state_q  <= issue.first ? operand_t'(0) : state_field(hold_q, issue.step);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       chain_valid_q <= '0;
     end else begin
-      chain_valid_q <= {chain_valid_q[CHAIN_STAGES-2:0], issue_valid};
+      chain_valid_q <= {chain_valid_q[CHAIN_STAGES-2:0], issue_valid_q};
     end
   end
 
   always_ff @(posedge clk) begin
-    chain_q[0] <= issue;
+    chain_q[0] <= issue_q;
     for (int unsigned s = 1; s < CHAIN_STAGES; s++) begin
       chain_q[s] <= chain_q[s-1];
     end
@@ -370,8 +394,8 @@ module lnt_disc_lock
   ) u_delta (
       .clk     (clk),
       .subtract(1'b1),
-      .a       (issue_sample),
-      .b       (issue_state),
+      .a       (issue_sample_q),
+      .b       (issue_state_q),
       .sum     (delta)
   );
 
@@ -383,8 +407,10 @@ module lnt_disc_lock
     end
   end
 
-  // The state is read again from the hold register for the add
-  assign late_state = chain_q[2].first ? operand_t'(0) : state_field(hold_q, chain_q[2].step);
+  // The state is read again from the hold register, a cycle ahead of the add
+  always_ff @(posedge clk) begin
+    late_state_q <= chain_q[1].first ? operand_t'(0) : state_field(hold_q, chain_q[1].step);
+  end
 
   lnt_disc_add #(
       .WIDTH(OPERAND_W),
@@ -392,7 +418,7 @@ module lnt_disc_lock
   ) u_smooth (
       .clk     (clk),
       .subtract(1'b0),
-      .a       (late_state),
+      .a       (late_state_q),
       .b       (shifted_q),
       .sum     (smoothed)
   );

@@ -2,9 +2,11 @@
 // dot = Re(h2) Re(h1) + Im(h2) Im(h1), in four stages. The 27-bit operands are
 // split into a signed high part and an unsigned 13-bit low part, and the parts
 // of h1 once more into pieces of at most 7 bits. The first stage holds 32
-// products of at most 14 x 8 bits, the second joins them into the products of
-// the parts by weight, the third assembles the four full products and the
-// fourth adds those in pairs.
+// products of at most 14 x 8 bits and the second joins them into the products
+// of the parts by weight. The third adds the parts of the two products of cross
+// and of dot into a low sum of weight 1 and a high sum of weight 2^26, and the
+// fourth joins the two with the carry of the low sum, so no stage holds a
+// full-width add.
 module lnt_dump_fll
   import lnt_pkg::*;
 #(
@@ -32,6 +34,9 @@ module lnt_dump_fll
   localparam int unsigned PART_W = 2 * PART_OP_W;
   localparam int unsigned MIDDLE_W = PART_W + 1;
   localparam int unsigned PRODUCT_W = 2 * PROMPT_W;
+  localparam int unsigned JOIN_SHIFT = 2 * LOW_W;
+  localparam int unsigned LOW_SUM_W = JOIN_SHIFT + 3;
+  localparam int unsigned HIGH_SUM_W = PRODUCT_W - JOIN_SHIFT + 2;
   localparam int unsigned PIECE_SHIFT = 7;
   localparam int unsigned PIECE_W = PIECE_SHIFT + 1;
   localparam int unsigned SUB_W = PART_OP_W + PIECE_W;
@@ -61,7 +66,9 @@ module lnt_dump_fll
     logic signed [PART_W-1:0] low_low;
   } parts_t;
 
-  typedef logic signed [PRODUCT_W-1:0] product_t;
+  // A product as high_sum 2^JOIN_SHIFT + low_sum, and sums of two such
+  typedef logic signed [LOW_SUM_W-1:0] low_sum_t;
+  typedef logic signed [HIGH_SUM_W-1:0] high_sum_t;
 
   function automatic pieces_t piece_products(logic signed [PROMPT_W-1:0] a,
                                              logic signed [PROMPT_W-1:0] b);
@@ -104,9 +111,26 @@ module lnt_dump_fll
     return parts;
   endfunction
 
-  function automatic product_t join_product(parts_t parts);
-    return (PRODUCT_W'(parts.high_high) <<< (2 * LOW_W)) +
-        (PRODUCT_W'(parts.middle) <<< LOW_W) + PRODUCT_W'(parts.low_low);
+  // The middle part is cut at JOIN_SHIFT: its low LOW_W bits go to the low
+  // sum, the rest, shifted arithmetically, to the high sum
+  function automatic low_sum_t low_sum(logic signed [PART_W-1:0] low_low,
+                                       logic [LOW_W-1:0] middle_low);
+    low_sum_t middle;
+    middle = low_sum_t'(signed'({1'b0, middle_low}));
+    return low_sum_t'(low_low) + (middle <<< LOW_W);
+  endfunction
+
+  function automatic high_sum_t high_sum(logic signed [PART_W-1:0] high_high,
+                                         logic signed [MIDDLE_W-1:0] middle);
+    high_sum_t middle_high;
+    middle_high = high_sum_t'(middle) >>> LOW_W;
+    return high_sum_t'(high_high) + middle_high;
+  endfunction
+
+  function automatic logic signed [FLL_W-1:0] join_sums(high_sum_t high, low_sum_t low);
+    high_sum_t carry;
+    carry = high_sum_t'(low) >>> JOIN_SHIFT;
+    return signed'({(FLL_W - JOIN_SHIFT)'(high + carry), low[JOIN_SHIFT-1:0]});
   endfunction
 
   logic    pieces_valid_q;
@@ -121,21 +145,21 @@ module lnt_dump_fll
   parts_t re2_re1_q;
   parts_t im2_im1_q;
 
-  logic     products_valid_q;
-  product_t im2_re1_product_q;
-  product_t re2_im1_product_q;
-  product_t re2_re1_product_q;
-  product_t im2_im1_product_q;
+  logic      sums_valid_q;
+  low_sum_t  cross_low_q;
+  high_sum_t cross_high_q;
+  low_sum_t  dot_low_q;
+  high_sum_t dot_high_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pieces_valid_q   <= 1'b0;
       parts_valid_q    <= 1'b0;
-      products_valid_q <= 1'b0;
+      sums_valid_q     <= 1'b0;
     end else begin
       pieces_valid_q   <= start;
       parts_valid_q    <= pieces_valid_q;
-      products_valid_q <= parts_valid_q;
+      sums_valid_q     <= parts_valid_q;
     end
   end
 
@@ -160,21 +184,25 @@ module lnt_dump_fll
     end
   end
 
-  // Full products
+  // Low and high sums of each pair of products
   always_ff @(posedge clk) begin
     if (parts_valid_q) begin
-      im2_re1_product_q <= join_product(im2_re1_q);
-      re2_im1_product_q <= join_product(re2_im1_q);
-      re2_re1_product_q <= join_product(re2_re1_q);
-      im2_im1_product_q <= join_product(im2_im1_q);
+      cross_low_q <= low_sum(im2_re1_q.low_low, im2_re1_q.middle[LOW_W-1:0]) -
+          low_sum(re2_im1_q.low_low, re2_im1_q.middle[LOW_W-1:0]);
+      cross_high_q <= high_sum(im2_re1_q.high_high, im2_re1_q.middle) -
+          high_sum(re2_im1_q.high_high, re2_im1_q.middle);
+      dot_low_q <= low_sum(re2_re1_q.low_low, re2_re1_q.middle[LOW_W-1:0]) +
+          low_sum(im2_im1_q.low_low, im2_im1_q.middle[LOW_W-1:0]);
+      dot_high_q <= high_sum(re2_re1_q.high_high, re2_re1_q.middle) +
+          high_sum(im2_im1_q.high_high, im2_im1_q.middle);
     end
   end
 
   // Sums
   always_ff @(posedge clk) begin
-    if (products_valid_q) begin
-      cross_sum <= FLL_W'(im2_re1_product_q) - FLL_W'(re2_im1_product_q);
-      dot_sum   <= FLL_W'(re2_re1_product_q) + FLL_W'(im2_im1_product_q);
+    if (sums_valid_q) begin
+      cross_sum <= join_sums(cross_high_q, cross_low_q);
+      dot_sum   <= join_sums(dot_high_q, dot_low_q);
     end
   end
 
