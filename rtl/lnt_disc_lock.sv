@@ -265,8 +265,7 @@ module lnt_disc_lock
   assign noise_times_eight = NINE_W'(power_sum) << 3;
 
   lnt_disc_add #(
-      .WIDTH(NINE_W),
-      .LOW_W(NINE_W / 2)
+      .WIDTH(NINE_W)
   ) u_nine (
       .clk     (clk),
       .subtract(1'b0),
@@ -288,8 +287,7 @@ module lnt_disc_lock
   assign noise_extra = noise_pilot_q ? OPERAND_W'(nine >>> 6) : operand_t'(0);
 
   lnt_disc_add #(
-      .WIDTH(OPERAND_W),
-      .LOW_W(OPERAND_W / 2)
+      .WIDTH(OPERAND_W)
   ) u_noise (
       .clk     (clk),
       .subtract(1'b0),
@@ -389,8 +387,7 @@ module lnt_disc_lock
   end
 
   lnt_disc_add #(
-      .WIDTH(OPERAND_W),
-      .LOW_W(OPERAND_W / 2)
+      .WIDTH(OPERAND_W)
   ) u_delta (
       .clk     (clk),
       .subtract(1'b1),
@@ -413,8 +410,7 @@ module lnt_disc_lock
   end
 
   lnt_disc_add #(
-      .WIDTH(OPERAND_W),
-      .LOW_W(OPERAND_W / 2)
+      .WIDTH(OPERAND_W)
   ) u_smooth (
       .clk     (clk),
       .subtract(1'b0),
@@ -449,8 +445,7 @@ module lnt_disc_lock
 
   // Excess of signal over noise, and the two levels
   lnt_disc_add #(
-      .WIDTH(OPERAND_W),
-      .LOW_W(OPERAND_W / 2)
+      .WIDTH(OPERAND_W)
   ) u_excess (
       .clk     (clk),
       .subtract(1'b1),

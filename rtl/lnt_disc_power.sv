@@ -115,8 +115,7 @@ module lnt_disc_power
   assign square_im = signed'(OPERAND_W'(square_q[1]));
 
   lnt_disc_add #(
-      .WIDTH(OPERAND_W),
-      .LOW_W(OPERAND_W / 2)
+      .WIDTH(OPERAND_W)
   ) u_sum (
       .clk     (clk),
       .subtract(1'b0),
@@ -126,8 +125,7 @@ module lnt_disc_power
   );
 
   lnt_disc_add #(
-      .WIDTH(OPERAND_W),
-      .LOW_W(OPERAND_W / 2)
+      .WIDTH(OPERAND_W)
   ) u_diff (
       .clk     (clk),
       .subtract(1'b1),

@@ -1,8 +1,8 @@
 // FLL products of one epoch, cross = Im(h2) Re(h1) - Re(h2) Im(h1) and
 // dot = Re(h2) Re(h1) + Im(h2) Im(h1), in four stages. The 27-bit operands are
 // split into a signed high part and an unsigned 13-bit low part, and the parts
-// of h1 once more into pieces of at most 7 bits. The first stage holds 32
-// products of at most 14 x 8 bits and the second joins them into the products
+// of h1 once more into three pieces of at most 5 bits. The first stage holds 48
+// products of at most 14 x 6 bits and the second joins them into the products
 // of the parts by weight. The third adds the parts of the two products of cross
 // and of dot into a low sum of weight 1 and a high sum of weight 2^26, and the
 // fourth joins the two with the carry of the low sum, so no stage holds a
@@ -37,26 +37,26 @@ module lnt_dump_fll
   localparam int unsigned JOIN_SHIFT = 2 * LOW_W;
   localparam int unsigned LOW_SUM_W = JOIN_SHIFT + 3;
   localparam int unsigned HIGH_SUM_W = PRODUCT_W - JOIN_SHIFT + 2;
-  localparam int unsigned PIECE_SHIFT = 7;
+  localparam int unsigned PIECES = 3;
+  localparam int unsigned PIECE_SHIFT = 5;
   localparam int unsigned PIECE_W = PIECE_SHIFT + 1;
+  localparam int unsigned CUT_W = PIECES * PIECE_SHIFT;
   localparam int unsigned SUB_W = PART_OP_W + PIECE_W;
 
-  if ((HIGH_W < LOW_W + 1) || (HIGH_W > 2 * PIECE_SHIFT)) begin : g_width_check
-    $error("lnt_dump_fll needs a high part of LOW_W + 1 to 2 PIECE_SHIFT bits");
+  if ((HIGH_W < LOW_W + 1) || (CUT_W < HIGH_W + 1)) begin : g_width_check
+    $error("lnt_dump_fll needs a high part of LOW_W + 1 to CUT_W - 1 bits");
   end
 
   typedef logic signed [SUB_W-1:0] sub_t;
+  typedef sub_t [PIECES-1:0] row_t;
 
-  // Products of a part of the first operand and a piece of the second
+  // Products of a part of the first operand and the pieces of a part of the
+  // second, piece k of weight 2^(PIECE_SHIFT k)
   typedef struct packed {
-    sub_t high_high_upper;
-    sub_t high_high_lower;
-    sub_t high_low_upper;
-    sub_t high_low_lower;
-    sub_t low_high_upper;
-    sub_t low_high_lower;
-    sub_t low_low_upper;
-    sub_t low_low_lower;
+    row_t high_high;
+    row_t high_low;
+    row_t low_high;
+    row_t low_low;
   } pieces_t;
 
   // Products of the parts by weight: 2^(2 LOW_W), 2^LOW_W and 1
@@ -70,44 +70,59 @@ module lnt_dump_fll
   typedef logic signed [LOW_SUM_W-1:0] low_sum_t;
   typedef logic signed [HIGH_SUM_W-1:0] high_sum_t;
 
+  // A part of the second operand, extended to CUT_W bits, gives unsigned
+  // pieces and a signed top piece
+  function automatic row_t row_products(sub_t factor, logic signed [CUT_W-1:0] part);
+    row_t row;
+    sub_t piece;
+    for (int unsigned k = 0; k < PIECES - 1; k++) begin
+      piece = signed'(SUB_W'(part[k*PIECE_SHIFT+:PIECE_SHIFT]));
+      row[k] = factor * piece;
+    end
+    piece = SUB_W'(signed'(part[CUT_W-1-:PIECE_SHIFT]));
+    row[PIECES-1] = factor * piece;
+    return row;
+  endfunction
+
   function automatic pieces_t piece_products(logic signed [PROMPT_W-1:0] a,
                                              logic signed [PROMPT_W-1:0] b);
     sub_t a_high;
     sub_t a_low;
-    sub_t b_high_upper;
-    sub_t b_high_lower;
-    sub_t b_low_upper;
-    sub_t b_low_lower;
+    logic signed [CUT_W-1:0] b_high;
+    logic signed [CUT_W-1:0] b_low;
     pieces_t pieces;
     a_high = SUB_W'(signed'(a[PROMPT_W-1:LOW_W]));
     a_low = signed'(SUB_W'(a[LOW_W-1:0]));
-    b_high_upper = SUB_W'(signed'(b[PROMPT_W-1:LOW_W+PIECE_SHIFT]));
-    b_high_lower = signed'(SUB_W'(b[LOW_W+:PIECE_SHIFT]));
-    b_low_upper = signed'(SUB_W'(b[LOW_W-1:PIECE_SHIFT]));
-    b_low_lower = signed'(SUB_W'(b[PIECE_SHIFT-1:0]));
-    pieces.high_high_upper = a_high * b_high_upper;
-    pieces.high_high_lower = a_high * b_high_lower;
-    pieces.high_low_upper = a_high * b_low_upper;
-    pieces.high_low_lower = a_high * b_low_lower;
-    pieces.low_high_upper = a_low * b_high_upper;
-    pieces.low_high_lower = a_low * b_high_lower;
-    pieces.low_low_upper = a_low * b_low_upper;
-    pieces.low_low_lower = a_low * b_low_lower;
+    b_high = CUT_W'(signed'(b[PROMPT_W-1:LOW_W]));
+    b_low = signed'(CUT_W'(b[LOW_W-1:0]));
+    pieces.high_high = row_products(a_high, b_high);
+    pieces.high_low = row_products(a_high, b_low);
+    pieces.low_high = row_products(a_low, b_high);
+    pieces.low_low = row_products(a_low, b_low);
     return pieces;
   endfunction
 
-  function automatic logic signed [PART_W-1:0] join_piece(sub_t upper, sub_t lower);
-    return (PART_W'(upper) <<< PIECE_SHIFT) + PART_W'(lower);
+  function automatic logic signed [MIDDLE_W-1:0] join_row(row_t row);
+    logic signed [MIDDLE_W-1:0] sum;
+    sum = '0;
+    for (int unsigned k = 0; k < PIECES; k++) begin
+      sum = sum + (MIDDLE_W'(row[k]) <<< (k * PIECE_SHIFT));
+    end
+    return sum;
   endfunction
 
-  // The two middle products add as four pieces in one carry-save sum
+  // The two middle products add as one carry-save sum of their pieces
   function automatic parts_t join_pieces(pieces_t pieces);
     parts_t parts;
-    parts.high_high = join_piece(pieces.high_high_upper, pieces.high_high_lower);
-    parts.middle = (MIDDLE_W'(pieces.high_low_upper) <<< PIECE_SHIFT) +
-        MIDDLE_W'(pieces.high_low_lower) + (MIDDLE_W'(pieces.low_high_upper) <<< PIECE_SHIFT) +
-        MIDDLE_W'(pieces.low_high_lower);
-    parts.low_low = join_piece(pieces.low_low_upper, pieces.low_low_lower);
+    logic signed [MIDDLE_W-1:0] middle;
+    parts.high_high = PART_W'(join_row(pieces.high_high));
+    middle = '0;
+    for (int unsigned k = 0; k < PIECES; k++) begin
+      middle = middle + (MIDDLE_W'(pieces.high_low[k]) <<< (k * PIECE_SHIFT)) +
+          (MIDDLE_W'(pieces.low_high[k]) <<< (k * PIECE_SHIFT));
+    end
+    parts.middle = middle;
+    parts.low_low = PART_W'(join_row(pieces.low_low));
     return parts;
   endfunction
 
@@ -127,10 +142,14 @@ module lnt_dump_fll
     return high_sum_t'(high_high) + middle_high;
   endfunction
 
+  // The carry is added at the width of the high sum and only then sign
+  // extended, so the carry chain stays HIGH_SUM_W bits long
   function automatic logic signed [FLL_W-1:0] join_sums(high_sum_t high, low_sum_t low);
     high_sum_t carry;
-    carry = high_sum_t'(low) >>> JOIN_SHIFT;
-    return signed'({(FLL_W - JOIN_SHIFT)'(high + carry), low[JOIN_SHIFT-1:0]});
+    high_sum_t joined;
+    carry  = high_sum_t'(low) >>> JOIN_SHIFT;
+    joined = high + carry;
+    return signed'({(FLL_W - JOIN_SHIFT)'(joined), low[JOIN_SHIFT-1:0]});
   endfunction
 
   logic    pieces_valid_q;
