@@ -42,7 +42,7 @@ module lnt_disc_add #(
       carried_q[k] <= {1'b0, a[k*CHUNK_W+:CHUNK_W]} + {1'b0, b_in[k*CHUNK_W+:CHUNK_W]} +
           (CHUNK_W + 1)'(1'b1);
     end
-    top_plain_q <= a[WIDTH-1:TOP_LSB] + b_in[WIDTH-1:TOP_LSB];
+    top_plain_q   <= a[WIDTH-1:TOP_LSB] + b_in[WIDTH-1:TOP_LSB];
     top_carried_q <= a[WIDTH-1:TOP_LSB] + b_in[WIDTH-1:TOP_LSB] + TOP_W'(1'b1);
   end
 

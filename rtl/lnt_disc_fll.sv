@@ -99,7 +99,7 @@ module lnt_disc_fll
   function automatic parts_t multiply(fll_sum_t a, fll_sum_t b);
     pieces_t a_pieces;
     pieces_t b_pieces;
-    parts_t parts;
+    parts_t  parts;
     a_pieces = cut(a);
     b_pieces = cut(b);
     for (int unsigned i = 0; i < PIECES; i++) begin
@@ -184,6 +184,8 @@ module lnt_disc_fll
   logic [LOW_W+CARRY_W-1:0] cross_low_q;
   logic signed [HIGH_W-1:0] dot_high_q;
   logic signed [HIGH_W-1:0] cross_high_q;
+  logic signed [HIGH_W-1:0] dot_high;
+  logic signed [HIGH_W-1:0] cross_high;
 
   // Offsets after the start
   always_ff @(posedge clk) begin
@@ -213,7 +215,7 @@ module lnt_disc_fll
   // Previous sums, read on the start and held on the three product offsets
   // by reading again. The write on the take is a full period before the
   // channel's next read.
-  assign read_enable  = start || at_q[AT_FLL_EARLY] || at_q[AT_FLL_LATE];
+  assign read_enable = start || at_q[AT_FLL_EARLY] || at_q[AT_FLL_LATE];
   assign write_enable = at_q[AT_TAKE];
 
   lnt_ram_1r1w #(
@@ -300,10 +302,12 @@ module lnt_disc_fll
   always_ff @(posedge clk) begin
     if (parts_valid) begin
       for (int unsigned c = 0; c < CLASSES; c++) begin
-        dot_q[c] <= (at_q[AT_PARTS] ? class_t'(0) : dot_q[c]) +
-            class_sum(re_re_q, im_im_q, 1'b0, c);
-        cross_q[c] <= (at_q[AT_PARTS] ? class_t'(0) : cross_q[c]) +
-            class_sum(im_re_q, re_im_q, 1'b1, c);
+        dot_q[c] <= (at_q[AT_PARTS] ? class_t'(0) : dot_q[c]) + class_sum(
+            re_re_q, im_im_q, 1'b0, c
+        );
+        cross_q[c] <= (at_q[AT_PARTS] ? class_t'(0) : cross_q[c]) + class_sum(
+            im_re_q, re_im_q, 1'b1, c
+        );
       end
     end
   end
@@ -318,16 +322,15 @@ module lnt_disc_fll
     end
   end
 
+  // The carry is added at the width of the high half, which is sign extended
+  // after, so the carry chain stays HIGH_W bits long
+  assign dot_high   = dot_high_q + signed'(HIGH_W'(dot_low_q[LOW_W+:CARRY_W]));
+  assign cross_high = cross_high_q + signed'(HIGH_W'(cross_low_q[LOW_W+:CARRY_W]));
+
   always_ff @(posedge clk) begin
     if (at_q[AT_JOIN_HIGH]) begin
-      s_re <= signed'({
-        (FLL_W - LOW_W)'(dot_high_q + signed'(HIGH_W'(dot_low_q[LOW_W+:CARRY_W]))),
-        dot_low_q[LOW_W-1:0]
-      });
-      s_im <= signed'({
-        (FLL_W - LOW_W)'(cross_high_q + signed'(HIGH_W'(cross_low_q[LOW_W+:CARRY_W]))),
-        cross_low_q[LOW_W-1:0]
-      });
+      s_re <= signed'({(FLL_W - LOW_W)'(dot_high), dot_low_q[LOW_W-1:0]});
+      s_im <= signed'({(FLL_W - LOW_W)'(cross_high), cross_low_q[LOW_W-1:0]});
     end
   end
 

@@ -61,9 +61,9 @@ module lnt_dump_fll
 
   // Products of the parts by weight: 2^(2 LOW_W), 2^LOW_W and 1
   typedef struct packed {
-    logic signed [PART_W-1:0] high_high;
+    logic signed [PART_W-1:0]   high_high;
     logic signed [MIDDLE_W-1:0] middle;
-    logic signed [PART_W-1:0] low_low;
+    logic signed [PART_W-1:0]   low_low;
   } parts_t;
 
   // A product as high_sum 2^JOIN_SHIFT + low_sum, and sums of two such
@@ -76,7 +76,7 @@ module lnt_dump_fll
     row_t row;
     sub_t piece;
     for (int unsigned k = 0; k < PIECES - 1; k++) begin
-      piece = signed'(SUB_W'(part[k*PIECE_SHIFT+:PIECE_SHIFT]));
+      piece  = signed'(SUB_W'(part[k*PIECE_SHIFT+:PIECE_SHIFT]));
       row[k] = factor * piece;
     end
     piece = SUB_W'(signed'(part[CUT_W-1-:PIECE_SHIFT]));
@@ -121,7 +121,7 @@ module lnt_dump_fll
       middle = middle + (MIDDLE_W'(pieces.high_low[k]) <<< (k * PIECE_SHIFT)) +
           (MIDDLE_W'(pieces.low_high[k]) <<< (k * PIECE_SHIFT));
     end
-    parts.middle = middle;
+    parts.middle  = middle;
     parts.low_low = PART_W'(join_row(pieces.low_low));
     return parts;
   endfunction
@@ -152,17 +152,17 @@ module lnt_dump_fll
     return signed'({(FLL_W - JOIN_SHIFT)'(joined), low[JOIN_SHIFT-1:0]});
   endfunction
 
-  logic    pieces_valid_q;
-  pieces_t im2_re1_pieces_q;
-  pieces_t re2_im1_pieces_q;
-  pieces_t re2_re1_pieces_q;
-  pieces_t im2_im1_pieces_q;
+  logic      pieces_valid_q;
+  pieces_t   im2_re1_pieces_q;
+  pieces_t   re2_im1_pieces_q;
+  pieces_t   re2_re1_pieces_q;
+  pieces_t   im2_im1_pieces_q;
 
-  logic   parts_valid_q;
-  parts_t im2_re1_q;
-  parts_t re2_im1_q;
-  parts_t re2_re1_q;
-  parts_t im2_im1_q;
+  logic      parts_valid_q;
+  parts_t    im2_re1_q;
+  parts_t    re2_im1_q;
+  parts_t    re2_re1_q;
+  parts_t    im2_im1_q;
 
   logic      sums_valid_q;
   low_sum_t  cross_low_q;
@@ -172,13 +172,13 @@ module lnt_dump_fll
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pieces_valid_q   <= 1'b0;
-      parts_valid_q    <= 1'b0;
-      sums_valid_q     <= 1'b0;
+      pieces_valid_q <= 1'b0;
+      parts_valid_q  <= 1'b0;
+      sums_valid_q   <= 1'b0;
     end else begin
-      pieces_valid_q   <= start;
-      parts_valid_q    <= pieces_valid_q;
-      sums_valid_q     <= parts_valid_q;
+      pieces_valid_q <= start;
+      parts_valid_q  <= pieces_valid_q;
+      sums_valid_q   <= parts_valid_q;
     end
   end
 
@@ -206,14 +206,26 @@ module lnt_dump_fll
   // Low and high sums of each pair of products
   always_ff @(posedge clk) begin
     if (parts_valid_q) begin
-      cross_low_q <= low_sum(im2_re1_q.low_low, im2_re1_q.middle[LOW_W-1:0]) -
-          low_sum(re2_im1_q.low_low, re2_im1_q.middle[LOW_W-1:0]);
-      cross_high_q <= high_sum(im2_re1_q.high_high, im2_re1_q.middle) -
-          high_sum(re2_im1_q.high_high, re2_im1_q.middle);
-      dot_low_q <= low_sum(re2_re1_q.low_low, re2_re1_q.middle[LOW_W-1:0]) +
-          low_sum(im2_im1_q.low_low, im2_im1_q.middle[LOW_W-1:0]);
-      dot_high_q <= high_sum(re2_re1_q.high_high, re2_re1_q.middle) +
-          high_sum(im2_im1_q.high_high, im2_im1_q.middle);
+      cross_low_q <= low_sum(
+          im2_re1_q.low_low, im2_re1_q.middle[LOW_W-1:0]
+      ) - low_sum(
+          re2_im1_q.low_low, re2_im1_q.middle[LOW_W-1:0]
+      );
+      cross_high_q <= high_sum(
+          im2_re1_q.high_high, im2_re1_q.middle
+      ) - high_sum(
+          re2_im1_q.high_high, re2_im1_q.middle
+      );
+      dot_low_q <= low_sum(
+          re2_re1_q.low_low, re2_re1_q.middle[LOW_W-1:0]
+      ) + low_sum(
+          im2_im1_q.low_low, im2_im1_q.middle[LOW_W-1:0]
+      );
+      dot_high_q <= high_sum(
+          re2_re1_q.high_high, re2_re1_q.middle
+      ) + high_sum(
+          im2_im1_q.high_high, im2_im1_q.middle
+      );
     end
   end
 
