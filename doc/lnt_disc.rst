@@ -104,9 +104,12 @@ Offsets count from the cycle after the start. The table lists the shared units.
    * - 8
      - CORDIC: S
      - e_fll_long, at 53
-   * - 11
+   * - 10
      - State RAM read
-     - Smoothed sums of the channel, held from 13
+     - Smoothed sums of the channel, held from 12
+   * - 12 to 15
+     - Operands of the smoothing chain, one sum per cycle
+     - Registered for 13 to 16
    * - 13 to 16
      - Smoothing chain, one sum per cycle
      - Updated sums at 18 to 21
@@ -160,9 +163,9 @@ four stages, with dot as its real part and cross as its imaginary part:
 #. The partial products are added by weight (2^0, 2^9 up to 2^36) into five
    25-bit class sums for dot and five for cross. The first code loads the
    class sums and the other two add to them.
-#. The low 29 bits of S are added from the classes, with a carry of two bits.
-#. The high part is added from the classes and the carry, and S is sign
-   extended from 58 bits.
+#. The low 29 bits of S are added from the classes, with a carry of two bits,
+   and beside them the high part of the classes without that carry.
+#. The carry is added to the high part, and S is sign extended from 58 bits.
 
 S is complete on offset 7 and waits for the free CORDIC residue 8. The result
 is the two-quadrant angle shifted right by one. Every register that feeds the
@@ -250,8 +253,10 @@ which equals ``(73 n) >> 6`` exactly.
 
 The four smoothed sums of a channel (Nbar, Pbar, Ibar, Jbar) are 66-bit
 values in one 264-bit word of a 24-word lnt_ram_1r1w. A record reads the word
-on offset 11, runs the four sums one per cycle through a chain of subtract,
-arithmetic shift by SH and add, and writes the word back on offset 23. A record
+on offset 10, runs the four sums one per cycle through a chain of subtract,
+arithmetic shift by SH and add, and writes the word back on offset 23. The
+operands of the subtract and of the add are selected and registered a cycle
+before each of them, so that the 66-bit adds start from registers. A record
 with first = 1 feeds zero as the old sum and skips the shift, so the chain
 loads the new value. Records of one channel are at least an epoch apart, so a
 read never meets a pending write of the same channel.
