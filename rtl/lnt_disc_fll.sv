@@ -296,18 +296,18 @@ module lnt_disc_fll
   end
 
   // Dot (real part) and cross (imaginary part) by weight, summed over the
-  // three products
+  // three products. The class sums are cleared on the offset before the first
+  // product, so that no select of the old sum sits in front of the add.
   assign parts_valid = at_q[AT_PARTS] || at_q[AT_PARTS+1] || at_q[AT_PARTS+2];
 
   always_ff @(posedge clk) begin
-    if (parts_valid) begin
+    if (at_q[AT_PARTS-1]) begin
+      dot_q   <= '0;
+      cross_q <= '0;
+    end else if (parts_valid) begin
       for (int unsigned c = 0; c < CLASSES; c++) begin
-        dot_q[c] <= (at_q[AT_PARTS] ? class_t'(0) : dot_q[c]) + class_sum(
-            re_re_q, im_im_q, 1'b0, c
-        );
-        cross_q[c] <= (at_q[AT_PARTS] ? class_t'(0) : cross_q[c]) + class_sum(
-            im_re_q, re_im_q, 1'b1, c
-        );
+        dot_q[c]   <= dot_q[c] + class_sum(re_re_q, im_im_q, 1'b0, c);
+        cross_q[c] <= cross_q[c] + class_sum(im_re_q, re_im_q, 1'b1, c);
       end
     end
   end

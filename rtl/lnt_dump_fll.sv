@@ -37,6 +37,8 @@ module lnt_dump_fll
   localparam int unsigned JOIN_SHIFT = 2 * LOW_W;
   localparam int unsigned LOW_SUM_W = JOIN_SHIFT + 3;
   localparam int unsigned HIGH_SUM_W = PRODUCT_W - JOIN_SHIFT + 2;
+  localparam int unsigned CARRY_W = 2;
+  localparam int unsigned HALF_W = HIGH_SUM_W / 2;
   localparam int unsigned PIECES = 3;
   localparam int unsigned PIECE_SHIFT = 5;
   localparam int unsigned PIECE_W = PIECE_SHIFT + 1;
@@ -69,6 +71,14 @@ module lnt_dump_fll
   // A product as high_sum 2^JOIN_SHIFT + low_sum, and sums of two such
   typedef logic signed [LOW_SUM_W-1:0] low_sum_t;
   typedef logic signed [HIGH_SUM_W-1:0] high_sum_t;
+
+  // The low sum of cross gets 2^(JOIN_SHIFT + 1) and its high sum -2, so
+  // that both low sums are below 2^(JOIN_SHIFT + 2) and never negative, and
+  // their carry into the high sum is an unsigned 2-bit value
+  localparam low_sum_t CROSS_LOW_BIAS = low_sum_t'(1) <<< (JOIN_SHIFT + 1);
+  localparam high_sum_t CROSS_HIGH_BIAS = high_sum_t'(2);
+
+  typedef logic [JOIN_SHIFT+CARRY_W-1:0] pair_low_t;
 
   // A part of the second operand, extended to CUT_W bits, gives unsigned
   // pieces and a signed top piece
@@ -142,13 +152,19 @@ module lnt_dump_fll
     return high_sum_t'(high_high) + middle_high;
   endfunction
 
-  // The carry is added at the width of the high sum and only then sign
-  // extended, so the carry chain stays HIGH_SUM_W bits long
-  function automatic logic signed [FLL_W-1:0] join_sums(high_sum_t high, low_sum_t low);
-    high_sum_t carry;
-    high_sum_t joined;
-    carry  = high_sum_t'(low) >>> JOIN_SHIFT;
-    joined = high + carry;
+  // The carry goes into the low half of the high sum, and the upper half is
+  // taken as it is or plus one by the carry out of that, so the last stage
+  // holds no carry chain longer than HALF_W + 1 bits
+  function automatic logic signed [FLL_W-1:0] join_sums(high_sum_t high, pair_low_t low);
+    logic [HALF_W:0] bottom;
+    logic [HIGH_SUM_W-HALF_W-1:0] top;
+    logic signed [HIGH_SUM_W-1:0] joined;
+    bottom = {1'b0, high[HALF_W-1:0]} + (HALF_W + 1)'(low[JOIN_SHIFT+:CARRY_W]);
+    top = unsigned'(high[HIGH_SUM_W-1:HALF_W]);
+    if (bottom[HALF_W]) begin
+      top = top + (HIGH_SUM_W - HALF_W)'(1'b1);
+    end
+    joined = signed'({top, bottom[HALF_W-1:0]});
     return signed'({(FLL_W - JOIN_SHIFT)'(joined), low[JOIN_SHIFT-1:0]});
   endfunction
 
@@ -164,10 +180,19 @@ module lnt_dump_fll
   parts_t    re2_re1_q;
   parts_t    im2_im1_q;
 
+  low_sum_t  im2_re1_low;
+  low_sum_t  re2_im1_low;
+  low_sum_t  re2_re1_low;
+  low_sum_t  im2_im1_low;
+  high_sum_t im2_re1_high;
+  high_sum_t re2_im1_high;
+  high_sum_t re2_re1_high;
+  high_sum_t im2_im1_high;
+
   logic      sums_valid_q;
-  low_sum_t  cross_low_q;
+  pair_low_t cross_low_q;
   high_sum_t cross_high_q;
-  low_sum_t  dot_low_q;
+  pair_low_t dot_low_q;
   high_sum_t dot_high_q;
 
   always_ff @(posedge clk) begin
@@ -203,29 +228,22 @@ module lnt_dump_fll
     end
   end
 
-  // Low and high sums of each pair of products
+  // Low and high sums of each product, then of each pair
+  assign im2_re1_low  = low_sum(im2_re1_q.low_low, im2_re1_q.middle[LOW_W-1:0]);
+  assign re2_im1_low  = low_sum(re2_im1_q.low_low, re2_im1_q.middle[LOW_W-1:0]);
+  assign re2_re1_low  = low_sum(re2_re1_q.low_low, re2_re1_q.middle[LOW_W-1:0]);
+  assign im2_im1_low  = low_sum(im2_im1_q.low_low, im2_im1_q.middle[LOW_W-1:0]);
+  assign im2_re1_high = high_sum(im2_re1_q.high_high, im2_re1_q.middle);
+  assign re2_im1_high = high_sum(re2_im1_q.high_high, re2_im1_q.middle);
+  assign re2_re1_high = high_sum(re2_re1_q.high_high, re2_re1_q.middle);
+  assign im2_im1_high = high_sum(im2_im1_q.high_high, im2_im1_q.middle);
+
   always_ff @(posedge clk) begin
     if (parts_valid_q) begin
-      cross_low_q <= low_sum(
-          im2_re1_q.low_low, im2_re1_q.middle[LOW_W-1:0]
-      ) - low_sum(
-          re2_im1_q.low_low, re2_im1_q.middle[LOW_W-1:0]
-      );
-      cross_high_q <= high_sum(
-          im2_re1_q.high_high, im2_re1_q.middle
-      ) - high_sum(
-          re2_im1_q.high_high, re2_im1_q.middle
-      );
-      dot_low_q <= low_sum(
-          re2_re1_q.low_low, re2_re1_q.middle[LOW_W-1:0]
-      ) + low_sum(
-          im2_im1_q.low_low, im2_im1_q.middle[LOW_W-1:0]
-      );
-      dot_high_q <= high_sum(
-          re2_re1_q.high_high, re2_re1_q.middle
-      ) + high_sum(
-          im2_im1_q.high_high, im2_im1_q.middle
-      );
+      cross_low_q  <= pair_low_t'(im2_re1_low - re2_im1_low + CROSS_LOW_BIAS);
+      cross_high_q <= im2_re1_high - re2_im1_high - CROSS_HIGH_BIAS;
+      dot_low_q    <= pair_low_t'(re2_re1_low + im2_im1_low);
+      dot_high_q   <= re2_re1_high + im2_im1_high;
     end
   end
 
