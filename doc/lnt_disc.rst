@@ -246,7 +246,10 @@ and its square is put together from three 16x16 products, the middle one
 entering twice. Each of these is formed from two 16x8 products in one stage
 and added up in the next. The low and high words of each square are added in
 separate stages, and the 66-bit sum and difference take two more, so the unit
-has seven stages and every stage holds at most one add of about 33 bits.
+has seven stages and every stage holds at most one add of about 33 bits. The
+66-bit adds of the unit, here and in the lock sums, are lnt_disc_add, which
+adds 22-bit chunks in its first stage, each chunk above the lowest with and
+without a carry in, and picks the chunks by carry in its second.
 
 The noise power against the pilot prompt is scaled as ``n + ((9 n) >> 6)``,
 which equals ``(73 n) >> 6`` exactly.
