@@ -1,9 +1,9 @@
 // Integration pipeline of lnt_dump. Partial sums from the three engines enter
 // one per cycle, round robin, and pass ten stages: generation check (A),
 // epoch arithmetic (B, C), secondary-chip lookup and control update (D), then
-// the back end in lnt_dump_sum (X, Y, Z, E, F, W). The sums live in a 1R1W RAM read in E
-// and written in W, so a channel enters only when none of its partial sums is
-// in flight. The lookup stage is the only one that stalls, on a
+// the back end in lnt_dump_sum (X, Y, Z, E, F, W). The sums live in a 1R1W
+// RAM read in Z and written in W, so a channel enters only when none of its
+// partial sums is in flight. The lookup stage is the only one that stalls, on a
 // secondary-chip miss.
 module lnt_dump_accum
   import lnt_pkg::*;

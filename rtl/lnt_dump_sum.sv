@@ -1,8 +1,9 @@
 // Back end of the integration pipeline: FLL piece products (X), partial
-// products (Y), full products (Z), the sum of the three FLL terms and the state
-// read (E), accumulation into the channel's sums (F), and write-back with the
-// record pushes (W). These stages never stall, so an operation handed over by
-// the lookup stage writes back exactly six cycles later.
+// products (Y), full products (Z, which also reads the channel's state), the
+// sum of the three FLL terms and the registered state (E), accumulation into
+// the channel's sums (F), and write-back with the record pushes (W). These
+// stages never stall, so an operation handed over by the lookup stage writes
+// back exactly six cycles later.
 module lnt_dump_sum
   import lnt_pkg::*;
 #(
@@ -139,6 +140,7 @@ module lnt_dump_sum
   word_t [NUM_CORRELATORS-1:0] f_add_i;
   word_t [NUM_CORRELATORS-1:0] f_add_q;
   logic [NUM_CORRELATORS-1:0] f_negate;
+  state_t f_state;
 
   logic w_valid;
   (* keep *) logic w_write;
@@ -262,7 +264,7 @@ module lnt_dump_sum
   end
 
   //--------------------------------------------------------------------------
-  // Stage E: sum of the FLL terms, wipe signs, state read
+  // Stage E: sum of the FLL terms, wipe signs, registered state
 
   typedef logic signed [FLL_W-1:0] fll_sum_t;
 
@@ -332,6 +334,10 @@ module lnt_dump_sum
     e_negate[CORR_BOC6_P] = e_sec_negate;
   end
 
+  // The state is read a stage early and registered before the add, because
+  // the macro's read, its row select and a word add do not fit in one cycle.
+  // The channel's previous operation has written back by then, since a
+  // channel enters only when none of its operations is in these stages.
   lnt_ram_1r1w #(
       .DEPTH(NUM_CHANNELS),
       .WIDTH($bits(state_t))
@@ -341,8 +347,8 @@ module lnt_dump_sum
       .wr_addr  (w_channel),
       .wr_data  (w_state),
       .rd_clk   (clk),
-      .rd_enable(e_valid && !e_tag.init),
-      .rd_addr  (e_tag.channel),
+      .rd_enable(z_valid && !z_tag.init),
+      .rd_addr  (z_tag.channel),
       .rd_data  (state_read)
   );
 
@@ -362,6 +368,7 @@ module lnt_dump_sum
       f_cross_sum <= e_cross_sum;
       f_dot_sum <= e_dot_sum;
       f_negate <= e_negate;
+      f_state <= state_read;
       for (int unsigned k = 0; k < NUM_CORRELATORS; k++) begin
         f_add_i[k] <= unsigned'(intg_sum_t'(e_sum_i[k])) ^ {INTG_W{e_negate[k]}};
         f_add_q[k] <= unsigned'(intg_sum_t'(e_sum_q[k])) ^ {INTG_W{e_negate[k]}};
@@ -384,13 +391,13 @@ module lnt_dump_sum
   always_comb begin
     f_base = '0;
     if (!f_tag.init && !f_flags.fresh) begin
-      f_base = state_read;
+      f_base = f_state;
     end
     f_base.sym_i = '0;
     f_base.sym_q = '0;
     if (!f_tag.init && !f_flags.sym_load) begin
-      f_base.sym_i = state_read.sym_i;
-      f_base.sym_q = state_read.sym_q;
+      f_base.sym_i = f_state.sym_i;
+      f_base.sym_q = f_state.sym_q;
     end
   end
 
