@@ -6,6 +6,7 @@ rtl/lnt_cfg_if.sv
 rtl/lnt_event_if.sv
 rtl/lnt_slot_if.sv
 rtl/lnt_psum_if.sv
+rtl/lnt_words_if.sv
 rtl/lnt_shadow_if.sv
 rtl/lnt_latch_if.sv
 rtl/lnt_chip_req_if.sv
@@ -45,6 +46,7 @@ rtl/lnt_nco_start.sv
 rtl/lnt_nco_regs.sv
 rtl/lnt_nco_latch.sv
 rtl/lnt_nco_go.sv
+rtl/lnt_nco_words.sv
 rtl/lnt_nco.sv
 rtl/lnt_code_regs.sv
 rtl/lnt_code_start.sv

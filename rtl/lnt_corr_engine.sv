@@ -50,7 +50,7 @@ module lnt_corr_engine
     logic half;
     logic last;
     wipe_t wipe;
-    force_t in_force;
+    logic parity;
   } push_tag_t;
 
   function automatic acc_t extend(term_t value);
@@ -103,7 +103,7 @@ module lnt_corr_engine
     in_tag.half = in_slot.push_half;
     in_tag.last = in_slot.push_last;
     in_tag.wipe = in_slot.push_wipe;
-    in_tag.in_force = in_slot.in_force;
+    in_tag.parity = in_slot.push_parity;
   end
 
   // Carrier wipe-off
@@ -270,7 +270,7 @@ module lnt_corr_engine
     push_entry.underrun = underrun_q[write_control.slot];
     push_entry.lost = lost_q[write_control.slot];
     push_entry.wipe = tag_q[WRITE_STAGE].wipe;
-    push_entry.in_force = tag_q[WRITE_STAGE].in_force;
+    push_entry.parity = tag_q[WRITE_STAGE].parity;
     push_entry.sum_i = read_re_q;
     push_entry.sum_q = read_im_q;
   end

@@ -1,7 +1,8 @@
 // Integrate-and-dump unit. It drains the engines' partial sums, wipes the
 // secondary codes with the phases each partial sum is tagged with, and adds
 // them into per-channel integrations that close on the partial sum marked
-// last. Completed integrations wait in a 32-record queue, whose head goes to
+// last, and takes the NCO words of each integration from lnt_nco as it
+// closes. Completed integrations wait in a 32-record queue, whose head goes to
 // lnt_disc and, for channels with dump records enabled, to lnt_dma as well.
 // Symbols have a queue of their own. A channel start is acknowledged once the
 // channel's state is initialized and none of its records is left in the queue.
@@ -22,6 +23,7 @@ module lnt_dump
     lnt_start_if.dump      start,
     lnt_chip_req_if.source sec_port,
     lnt_seqctl_if.sink     seqctl,
+    lnt_words_if.sink      words,
     lnt_event_if.dump      events
 );
 
@@ -244,6 +246,10 @@ module lnt_dump
       .intg_push     (intg_push),
       .intg_record   (intg_record),
       .intg_full     (intg_full),
+      .words_read    (words.read),
+      .words_channel (words.channel),
+      .words_parity  (words.parity),
+      .words         (words.data),
       .sym_push      (sym_push),
       .sym_record    (sym_record),
       .sym_room      (sym_room),

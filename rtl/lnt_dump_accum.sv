@@ -32,6 +32,12 @@ module lnt_dump_accum
     output logic intg_push,
     output intg_t intg_record,
     input logic intg_full,
+
+    // Words of the closing partial sum, from lnt_nco
+    output logic words_read,
+    output logic [CHAN_W-1:0] words_channel,
+    output logic words_parity,
+    input force_t words,
     output logic sym_push,
     output sym_t sym_record,
     input logic sym_room,
@@ -86,7 +92,7 @@ module lnt_dump_accum
     logic last;
     logic underrun;
     wipe_t wipe;
-    force_t in_force;
+    logic parity;
   } tag_t;
 
 
@@ -328,7 +334,7 @@ module lnt_dump_accum
             last: taken.last,
             underrun: taken.underrun,
             wipe: taken.wipe,
-            in_force: taken.in_force
+            parity: taken.parity
         };
         a_stale <= taken.gen != taken_gen;
         a_lost <= taken.lost;
@@ -614,7 +620,7 @@ module lnt_dump_accum
       .op_last       (d_tag.last),
       .op_underrun   (d_tag.underrun),
       .op_wipe       (d_tag.wipe),
-      .op_force      (d_tag.in_force),
+      .op_parity     (d_tag.parity),
       .op_lost       (d_lost),
       .op_fresh      (d_fresh),
       .op_first      (d_first),
@@ -638,6 +644,10 @@ module lnt_dump_accum
       .intg_record   (intg_record),
       .intg_full     (intg_full),
       .queue_overflow(queue_overflow),
+      .words_read    (words_read),
+      .words_channel (words_channel),
+      .words_parity  (words_parity),
+      .words         (words),
       .sym_push      (sym_push),
       .sym_record    (sym_record),
       .chan_cfg      (chan_cfg)

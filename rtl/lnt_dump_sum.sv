@@ -23,7 +23,7 @@ module lnt_dump_sum
     input logic                              op_last,
     input logic                              op_underrun,
     input wipe_t                             op_wipe,
-    input force_t                            op_force,
+    input logic                              op_parity,
     input logic                              op_lost,
     input logic                              op_fresh,
     input logic                              op_first,
@@ -51,6 +51,10 @@ module lnt_dump_sum
     output intg_t intg_record,
     input logic intg_full,
     output logic queue_overflow,
+    output logic words_read,
+    output logic [CHAN_W-1:0] words_channel,
+    output logic words_parity,
+    input force_t words,
     output logic sym_push,
     output sym_t sym_record,
     input chan_cfg_t [NUM_CHANNELS-1:0] chan_cfg
@@ -85,7 +89,7 @@ module lnt_dump_sum
     logic last;
     logic underrun;
     wipe_t wipe;
-    force_t in_force;
+    logic parity;
   } tag_t;
 
   typedef struct packed {
@@ -149,7 +153,6 @@ module lnt_dump_sum
   logic [GEN_W-1:0] w_gen;
   mode_e w_mode;
   wipe_t w_wipe;
-  force_t w_force;
   logic [EPOCH_W-1:0] w_end_epoch;
   logic w_last;
   logic w_first;
@@ -201,7 +204,7 @@ module lnt_dump_sum
           last: op_last,
           underrun: op_underrun,
           wipe: op_wipe,
-          in_force: op_force
+          parity: op_parity
       };
       x_flags <= flags_t'{
           fresh: op_fresh,
@@ -445,7 +448,6 @@ module lnt_dump_sum
       w_gen <= f_tag.gen;
       w_mode <= f_tag.mode;
       w_wipe <= f_tag.wipe;
-      w_force <= f_tag.in_force;
       w_end_epoch <= next_epoch(f_tag.epoch);
       w_last <= f_tag.last;
       w_first <= f_flags.first;
@@ -455,6 +457,12 @@ module lnt_dump_sum
       w_epochs <= (f_span_wrapped >= SPAN_MAX) ? '1 : EPOCHS_W'(f_span_wrapped + 1'b1);
     end
   end
+
+  // The words of the integration are read as its last partial sum leaves
+  // the accumulation, so they reach the record in the write-back cycle.
+  assign words_read = f_valid && !f_tag.init && f_tag.last;
+  assign words_channel = f_tag.channel;
+  assign words_parity = f_tag.parity;
 
   //--------------------------------------------------------------------------
   // Stage W: write-back, records and events
@@ -490,7 +498,7 @@ module lnt_dump_sum
           underrun: w_state.underrun,
           lost: w_state.lost,
           wipe: w_wipe,
-          in_force: w_force,
+          in_force: words,
           sum_i: w_state.sum_i,
           sum_q: w_state.sum_q,
           fll_cross: w_state.fll_cross,

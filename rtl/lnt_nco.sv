@@ -22,6 +22,7 @@ module lnt_nco
     lnt_chanctl_if.nco  chanctl,
     lnt_handoff_if.nco  handoff,
     lnt_latch_if.source latch,
+    lnt_words_if.source words,
     lnt_event_if.nco    events
 );
 
@@ -56,6 +57,10 @@ module lnt_nco
   fields_t [NUM_CHANNELS-1:0] pending_fields;
 
   // Lanes
+  logic [NUM_ENGINES-1:0] words_write;
+  logic [NUM_ENGINES-1:0][SLOT_W-1:0] words_slot;
+  logic [NUM_ENGINES-1:0] words_parity;
+  force_t [NUM_ENGINES-1:0] words_data;
   logic [NUM_ENGINES-1:0] started_valid;
   logic [NUM_ENGINES-1:0][SLOT_W-1:0] started_slot;
   logic [NUM_ENGINES-1:0] dump_valid;
@@ -177,10 +182,23 @@ module lnt_nco
         .latch_valid(latch_valid[e]),
         .latch_slot(latch_slot[e]),
         .latch_data(latch_data[e]),
+        .words_write(words_write[e]),
+        .words_slot(words_slot[e]),
+        .words_parity(words_parity[e]),
+        .words_data(words_data[e]),
         .slot_valid(slot.valid[e]),
         .slot_record(slot.slot[e])
     );
   end
+
+  lnt_nco_words u_words (
+      .clk(clk_core),
+      .write(words_write),
+      .write_slot(words_slot),
+      .write_parity(words_parity),
+      .write_words(words_data),
+      .words(words)
+  );
 
   lnt_nco_shadow u_shadow (
       .clk(clk_core),

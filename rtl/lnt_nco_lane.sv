@@ -3,7 +3,8 @@
 // reaches stage 1 from the registered read port, is advanced by one sample over
 // three stages and is written back in cycle s+3, so the write port is free in
 // cycles 1 and 2 and the read port in cycles 8 and 9. Stage 1 also decides the
-// dump, reads the slot's pending shadow there and sends the slot record on.
+// dump, reads the slot's pending shadow there, writes the words of a closing
+// push into the words array and sends the slot record on.
 // Stage 1 works on the word as read, and a word that is not known is replaced
 // by zero only where the stage's results are registered.
 module lnt_nco_lane
@@ -61,6 +62,12 @@ module lnt_nco_lane
     output logic                latch_valid,
     output logic   [SLOT_W-1:0] latch_slot,
     output latch_t              latch_data,
+
+    // Words of a closing push, written into the lane's array
+    output logic              words_write,
+    output logic [SLOT_W-1:0] words_slot,
+    output logic              words_parity,
+    output force_t            words_data,
 
     // Slot record
     output logic  slot_valid,
@@ -181,6 +188,8 @@ module lnt_nco_lane
   logic [TICK_W-1:0] b1c_tick_l;
   logic [BOC6_W-1:0] boc6_sum;
   slot_t record;
+  logic closing;
+  logic [NUM_SLOTS-1:0] parity_q;
 
   // Stage 2, the update
   logic s2_valid_q;
@@ -405,20 +414,43 @@ module lnt_nco_lane
       record.prbs = s1_context.prbs[0];
     end
 
-    // Words of the closing push. The context already holds the words and
-    // length that the closing dump put in force.
-    if (record.push && s1_context.push.last) begin
-      record.in_force.b1c_freq = s1_context.push.b1c_freq;
-      record.in_force.b1i_freq = s1_context.push.b1i_freq;
-      record.in_force.code_freq = s1_context.push.code_freq;
-      record.in_force.slew_rate = signed'(s1_context.push.applied.slew_rate);
-      record.in_force.slew_count = s1_context.push.applied.slew_count;
-      record.in_force.step_b1c = s1_context.push.applied.step_b1c;
-      record.in_force.step_b1i = s1_context.push.applied.step_b1i;
-      record.in_force.next_b1c_freq = s1_context.b1c.freq;
-      record.in_force.next_b1i_freq = s1_context.b1i.freq;
-      record.in_force.next_epochs = s1_context.epochs_cur;
-      record.in_force.delay_resid = signed'(s1_context.push.delay_resid);
+    if (closing) begin
+      record.push_parity = parity_q[s1_slot_q];
+    end
+  end
+
+  // Words of the closing push, kept in the lane's array rather than sent
+  // with the record. The context already holds the words and length that the
+  // closing dump put in force.
+  assign closing = s1_alive && read_known_q && !s1_start_q && s1_context.push.due &&
+      s1_context.push.last;
+
+  assign words_write = closing;
+  assign words_slot = s1_slot_q;
+  assign words_parity = parity_q[s1_slot_q];
+
+  always_comb begin
+    words_data = '0;
+    words_data.b1c_freq = s1_context.push.b1c_freq;
+    words_data.b1i_freq = s1_context.push.b1i_freq;
+    words_data.code_freq = s1_context.push.code_freq;
+    words_data.slew_rate = signed'(s1_context.push.applied.slew_rate);
+    words_data.slew_count = s1_context.push.applied.slew_count;
+    words_data.step_b1c = s1_context.push.applied.step_b1c;
+    words_data.step_b1i = s1_context.push.applied.step_b1i;
+    words_data.next_b1c_freq = s1_context.b1c.freq;
+    words_data.next_b1i_freq = s1_context.b1i.freq;
+    words_data.next_epochs = s1_context.epochs_cur;
+    words_data.delay_resid = signed'(s1_context.push.delay_resid);
+  end
+
+  // Parity of each slot's next close. A start leaves it as it is, so the
+  // first close after a restart never takes the row of the close before it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      parity_q <= '0;
+    end else if (closing) begin
+      parity_q[s1_slot_q] <= !parity_q[s1_slot_q];
     end
   end
 

@@ -250,7 +250,8 @@ package lnt_pkg;
   localparam int unsigned CN0_W = 16;
   localparam int unsigned METRIC_W = 16;
 
-  // NCO words of one integration, set by lnt_nco on the partial sum that closes it
+  // NCO words of one integration, written by lnt_nco at the dump that closes it
+  // and read by lnt_dump when the integration's last partial sum is added
   typedef struct packed {
     // words in force during the integration, without slew offset
     logic [FREQ_W-1:0] b1c_freq;
@@ -330,8 +331,8 @@ package lnt_pkg;
     logic boc6_p;
     logic prbs;
     chips_t chips;
-    // valid with push_last
-    force_t in_force;
+    // row of the closing push's words in lnt_nco, valid with push_last
+    logic push_parity;
   } slot_t;
 
   typedef logic signed [ACC_W-1:0] acc_t;
@@ -346,8 +347,8 @@ package lnt_pkg;
     logic underrun;
     logic lost;
     wipe_t wipe;
-    // valid with last
-    force_t in_force;
+    // row of the integration's words in lnt_nco, valid with last
+    logic parity;
     acc_t [NUM_CORRELATORS-1:0] sum_i;
     acc_t [NUM_CORRELATORS-1:0] sum_q;
   } psum_t;

@@ -141,6 +141,7 @@ module lnt_top
   lnt_slot_if nco_slots ();
   lnt_slot_if code_slots ();
   lnt_psum_if psums ();
+  lnt_words_if words ();
   lnt_intg_if integrations ();
   lnt_sym_if symbols ();
   lnt_shadow_if loop_shadow ();
@@ -170,6 +171,7 @@ module lnt_top
       .chanctl(chanctl),
       .handoff(handoff),
       .latch(epoch_latch),
+      .words(words),
       .events(events)
   );
 
@@ -209,6 +211,7 @@ module lnt_top
       .start(start),
       .sec_port(sec_chips),
       .seqctl(seqctl),
+      .words(words),
       .events(events)
   );
 

@@ -96,6 +96,10 @@ module lnt_nco_once_formal
   logic [NUM_ENGINES-1:0] latch_valid;
   logic [NUM_ENGINES-1:0][SLOT_W-1:0] latch_slot;
   latch_t [NUM_ENGINES-1:0] latch_data;
+  logic [NUM_ENGINES-1:0] words_write;
+  logic [NUM_ENGINES-1:0][SLOT_W-1:0] words_slot;
+  logic [NUM_ENGINES-1:0] words_parity;
+  force_t [NUM_ENGINES-1:0] words_data;
   logic [NUM_ENGINES-1:0] slot_valid;
   slot_t [NUM_ENGINES-1:0] slot_record;
 
@@ -191,6 +195,10 @@ module lnt_nco_once_formal
         .latch_valid(latch_valid[e]),
         .latch_slot(latch_slot[e]),
         .latch_data(latch_data[e]),
+        .words_write(words_write[e]),
+        .words_slot(words_slot[e]),
+        .words_parity(words_parity[e]),
+        .words_data(words_data[e]),
         .slot_valid(slot_valid[e]),
         .slot_record(slot_record[e])
     );

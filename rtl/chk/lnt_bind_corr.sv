@@ -13,7 +13,7 @@ bind lnt_corr_engine lnt_corr_chk #(
     .in_load     (in_slot.load),
     .in_push     (in_slot.push),
     .in_last     (in_slot.push_last),
-    .in_force    (in_slot.in_force),
+    .in_parity   (in_slot.push_parity),
     .out_valid   (out_valid),
     .out_ready   (out_ready),
     .out_psum    (out_psum),
@@ -23,7 +23,7 @@ bind lnt_corr_engine lnt_corr_chk #(
     .write_load  (write_control.load),
     .push_request(push_request),
     .push_last   (push_entry.last),
-    .push_force  (push_entry.in_force),
+    .push_parity (push_entry.parity),
     .push_lost   (push_entry.lost),
     .fifo_ready  (fifo_ready)
 );

@@ -79,3 +79,21 @@ bind lnt_dump_queue lnt_fifo_chk #(
     .rd_pop  (read_issue),
     .rd_data (load_data)
 );
+
+// Rows of the NCO words between their close in lnt_nco and the read in lnt_dump
+bind lnt_top lnt_words_chk u_words_chk (
+    .clk         (clk_core),
+    .rst_n       (rst_core_n),
+    .write       (u_nco.u_words.write),
+    .write_slot  (u_nco.u_words.write_slot),
+    .write_parity(u_nco.u_words.write_parity),
+    .write_words (u_nco.u_words.write_words),
+    .slot_valid  (nco_slots.valid),
+    .slot_record (nco_slots.slot),
+    .read        (u_dump.u_accum.u_sum.words_read),
+    .read_channel(u_dump.u_accum.u_sum.words_channel),
+    .read_parity (u_dump.u_accum.u_sum.words_parity),
+    .read_gen    (u_dump.u_accum.u_sum.f_tag.gen),
+    .read_epoch  (u_dump.u_accum.u_sum.f_tag.epoch),
+    .read_words  (u_dump.u_accum.u_sum.words)
+);

@@ -95,6 +95,10 @@ bind lnt_nco_lane lnt_nco_lane_chk u_lane_chk (
     .rd_valid(rd_valid),
     .latch_valid(latch_valid),
     .latch_data(latch_data),
+    .words_write(words_write),
+    .words_slot(words_slot),
+    .words_parity(words_parity),
+    .words_data(words_data),
     .slot_valid(slot_valid),
     .slot_record(slot_record)
 );

@@ -9,6 +9,7 @@ rtl/chk/lnt_code_mem_chk.sv
 rtl/chk/lnt_code_prefetch_chk.sv
 rtl/chk/lnt_corr_chk.sv
 rtl/chk/lnt_dump_chk.sv
+rtl/chk/lnt_words_chk.sv
 rtl/chk/lnt_disc_chk.sv
 rtl/chk/lnt_chan_seq_chk.sv
 rtl/chk/lnt_loop_chk.sv

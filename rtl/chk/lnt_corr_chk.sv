@@ -16,7 +16,7 @@ module lnt_corr_chk
     input logic                in_load,
     input logic                in_push,
     input logic                in_last,
-    input force_t              in_force,
+    input logic                in_parity,
 
     // Partial sums out
     input logic  out_valid,
@@ -30,7 +30,7 @@ module lnt_corr_chk
     input logic                write_load,
     input logic                push_request,
     input logic                push_last,
-    input force_t              push_force,
+    input logic                push_parity,
     input logic                push_lost,
     input logic                fifo_ready
 );
@@ -50,7 +50,7 @@ module lnt_corr_chk
   logic [PUSH_LATENCY-1:0] push_history_q;
   logic [PUSH_LATENCY-1:0][SLOT_W-1:0] slot_history_q;
   logic [PUSH_LATENCY-1:0] last_history_q;
-  force_t [PUSH_LATENCY-1:0] force_history_q;
+  logic [PUSH_LATENCY-1:0] parity_history_q;
   logic [PUSH_LATENCY-1:0] slot_seen;
   psum_t held_psum_q;
 
@@ -64,11 +64,11 @@ module lnt_corr_chk
     end
     slot_history_q[0]  <= in_slot;
     last_history_q[0]  <= in_last;
-    force_history_q[0] <= in_force;
+    parity_history_q[0] <= in_parity;
     for (int unsigned d = 1; d < PUSH_LATENCY; d++) begin
       slot_history_q[d]  <= slot_history_q[d-1];
       last_history_q[d]  <= last_history_q[d-1];
-      force_history_q[d] <= force_history_q[d-1];
+      parity_history_q[d] <= parity_history_q[d-1];
     end
     held_psum_q <= out_psum;
   end
@@ -108,14 +108,14 @@ module lnt_corr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       push_request |-> push_history_q[PUSH_LATENCY-1]);
 
-  // A closing push carries the words of the record that asked for it
+  // A closing push carries the words row of the record that asked for it
   a_push_last :
   assert property (@(posedge clk) disable iff (!rst_n)
       push_request |-> push_last == last_history_q[PUSH_LATENCY-1]);
 
-  a_push_force :
+  a_push_parity :
   assert property (@(posedge clk) disable iff (!rst_n)
-      push_request && push_last |-> push_force == force_history_q[PUSH_LATENCY-1]);
+      push_request && push_last |-> push_parity == parity_history_q[PUSH_LATENCY-1]);
 
   // A push meeting a full FIFO is counted, and nothing else is
   a_lost_counted :

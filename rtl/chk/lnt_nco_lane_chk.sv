@@ -1,6 +1,6 @@
 // Assertions on one NCO lane. Every write-back is the context read two
 // stages earlier advanced by exactly one sample, words, slews and steps
-// change only at the slot's dump, and a closing push reports the words of
+// change only at the slot's dump, and a closing push writes the words of
 // the integration it closes. A live slot never reads an unwritten or collided
 // word of the context RAM, and nothing unknown leaves the lane.
 module lnt_nco_lane_chk
@@ -51,6 +51,12 @@ module lnt_nco_lane_chk
     // Epoch latch
     input logic   latch_valid,
     input latch_t latch_data,
+
+    // Words of a closing push
+    input logic              words_write,
+    input logic [SLOT_W-1:0] words_slot,
+    input logic              words_parity,
+    input force_t            words_data,
 
     // Slot record
     input logic  slot_valid,
@@ -114,7 +120,38 @@ module lnt_nco_lane_chk
   assign slot_index = slot_record.slot;
   assign slot_push = slot_record.push;
   assign slot_push_last = slot_record.push_last;
-  assign slot_force = slot_record.in_force;
+  // The words are written a cycle before their record leaves the lane
+  logic written_q;
+  logic [SLOT_W-1:0] written_slot_q;
+  logic written_parity_q;
+  force_t words_q;
+
+  assign slot_force = words_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written_q <= 1'b0;
+    end else begin
+      written_q <= words_write;
+    end
+    written_slot_q <= words_slot;
+    written_parity_q <= words_parity;
+    words_q <= words_data;
+  end
+
+  // Every closing push writes its words, in the row its record names
+  a_closing_written :
+  assert property (disable iff (!rst_n) slot_valid && slot_push && slot_push_last |->
+      written_q && (written_slot_q == slot_index) &&
+      (written_parity_q == slot_record.push_parity));
+
+  a_written_closing :
+  assert property (disable iff (!rst_n) written_q |->
+      slot_valid && slot_push && slot_push_last && (slot_index == written_slot_q));
+
+  a_words_known :
+  assert property (disable iff (!rst_n) words_write |-> !$isunknown({words_slot, words_parity,
+                                                                     words_data}));
 
   // The checker's own copy of the slot as read, carried to the write-back
   always_ff @(posedge clk) begin

@@ -91,6 +91,9 @@ module lnt_fll_tb;
   intg_t intg_record;
   logic sym_push;
   sym_t sym_record;
+  logic words_read;
+  logic [CHAN_W-1:0] words_channel;
+  logic words_parity;
   /* verilator lint_on UNUSEDSIGNAL */
 
   lnt_dump_accum u_accum (
@@ -111,6 +114,10 @@ module lnt_fll_tb;
       .intg_push     (intg_push),
       .intg_record   (intg_record),
       .intg_full     (1'b0),
+      .words_read    (words_read),
+      .words_channel (words_channel),
+      .words_parity  (words_parity),
+      .words         ('0),
       .sym_push      (sym_push),
       .sym_record    (sym_record),
       .sym_room      (1'b1),
