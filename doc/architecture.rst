@@ -285,12 +285,17 @@ instantiated through them.
      - lnt_nco to lnt_code_mem, and lnt_code_mem to lnt_corr (one per engine)
      - One slot per cycle: channel, generation, mode, sample, carrier table
        addresses, E, P and L chip indices, subcarrier signs, PRBS bit, and the
-       load and push flags. lnt_code_mem fills in the chips it looks up and an
-       underrun flag on the way to lnt_corr
+       load and push flags, and on a closing push the parity of its words row.
+       lnt_code_mem fills in the chips it looks up and an underrun flag on the
+       way to lnt_corr
    * - lnt_psum_if
      - lnt_corr to lnt_dump (one per engine)
      - Nine complex partial sums per slot and half-epoch, tagged with channel,
-       generation, epoch count and the closing flag
+       generation, epoch count, the closing flag and the parity of its words row
+   * - lnt_words_if
+     - lnt_dump to lnt_nco
+     - Read of the NCO words of a closing partial sum by channel and parity,
+       answered a cycle later
    * - lnt_chip_req_if
      - lnt_acq and lnt_dump to lnt_code_mem
      - Word requests (code entry and chip index) answered with 32 chips, for
@@ -419,16 +424,30 @@ engine pushes the slot's nine sums, tagged with channel, generation and epoch
 count, into its partial-sum FIFO (8 entries, one per slot) and the next sample
 loads the accumulators instead of adding to them.
 
-The partial sum that closes an integration also reports the NCO words the
-integration ran on (force_t in the package). These are the base carrier and
+The NCO words an integration ran on (force_t in the package) are kept in
+lnt_nco rather than sent down the slot stream. These are the base carrier and
 code words, the slew and half-cycle steps applied at the dump that began the
 integration, and the carrier words and length that the closing dump put in
-force. By the time the closing push goes out with the next sample, the dump has
-already replaced the words in the context. So at the dump we park the old words
-and the applied slew and steps in the push tags of the context, and the push
-record takes them from there, together with the new words. lnt_code_mem and
-lnt_corr pass them through to the partial sum. They are zero on every other
-record, so that they do not toggle along the slot pipeline.
+force, about 250 bits. By the time the closing push goes out with the next
+sample, the dump has already replaced the words in the context. So at the dump
+we park the old words and the applied slew and steps in the push tags of the
+context, and as the closing push is sent the lane writes them, together with
+the new words, into its words array (lnt_nco_words). The array has one row per
+slot and parity, 16 rows of 247 bits per lane, so it stays in flops. The slot
+record, and after it the partial sum, carries only the parity bit of the row.
+lnt_dump reads the row over lnt_words_if as it adds the closing partial sum,
+and the words go straight into the integration record in the write-back
+cycle, so they ride no pipeline stage at all.
+
+Each slot's parity flips at every close, so two closes in a row never share a
+row. A row is rewritten only by the second close after the one that wrote it,
+a whole integration (at least one code period) later, while the closing
+partial sum only has to pass the slot pipelines, wait in its 8-entry
+partial-sum FIFO and pass lnt_dump's pipeline to reach the read. A restart or stop does not reset the parity, but
+it can make the next close come early. The old generation's partial sums still
+in flight are then dropped as stale before the read, so their rows are never
+read. The bound checker lnt_words_chk asserts at every read that the row still
+holds the words of the generation and epoch being closed.
 
 Channel start and restart
 -------------------------
@@ -507,8 +526,8 @@ queue never holds lnt_dump back. A symbol that cannot be handed on does, and a
 long symbol stall ends in partial-sum FIFO overflow.
 
 Each integration record carries the mode the channel was started in, the
-secondary-code phases of its closing partial sum and the NCO words that the
-closing partial sum brought along. If that partial sum was lost at a full FIFO,
+secondary-code phases of its closing partial sum and the NCO words read from
+lnt_nco for the closing partial sum. If that partial sum was lost at a full FIFO,
 the integration runs on and takes the words of the partial sum that finally
 closes it, so a record flagged LOST may report the words of its last part only.
 
@@ -837,6 +856,10 @@ Memories
      - 8 x 719 per lane, three lanes
      - flops, 8 x 360 and 8 x 359 per lane
      - 1R1W, slot pipeline and host
+   * - NCO words of each integration
+     - 16 x 247 per lane, three lanes
+     - flops
+     - 1R1W, written at the close, read by lnt_dump
    * - Epoch latch banks, accumulators, prefetch buffers, sequencer state
      - under 4,096 bits per array
      - flops

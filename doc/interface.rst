@@ -3231,8 +3231,8 @@ A record starts with a header word. Word k of a record is at byte offset
 
 A dump record is written for each integration of a channel whose
 ``CH_MODE.DUMP_REC_EN`` is 1 when the integration reaches the head of the dump
-queue. Words 0 to 2 come from the NCO words that the NCO attaches to the
-partial sum closing the integration. These are the words in force during the
+queue. Words 0 to 2 come from the NCO words that the NCO keeps for the
+integration closed by that partial sum. These are the words in force during the
 integration, without slew offset, and the slew and steps applied at the dump
 that began it. Slew and steps are zero for the first integration after a
 start. When the closing partial sum was lost, the integration runs on and the
