@@ -3,8 +3,10 @@
 // at its update stage the channel's state machine acts on it. The fields the
 // loop takes unchanged wait in a queue meanwhile and join the decision there,
 // so one loop request leaves per record and in record order, except for the
-// record that stops its channel, which sends none. A lost channel asks the
-// acquisition engine for a search and is handed off from its result.
+// record that stops its channel, which sends none. A channel is busy from its
+// record's take to its request's leave, and lnt_disc starts no record of a
+// busy channel. A lost channel asks the acquisition engine for a search and is
+// handed off from its result.
 module lnt_chan_seq
   import lnt_pkg::*;
   import lnt_chan_seq_pkg::*;
@@ -56,6 +58,7 @@ module lnt_chan_seq
   logic head_valid;
   seq_decision_t head_decision;
   logic leave;
+  logic [NUM_CHANNELS-1:0] busy_q;
 
   logic upd_valid;
   seq_rec_t upd_rec;
@@ -296,6 +299,23 @@ module lnt_chan_seq
   // Loop requests, except for a withdrawn record, which leaves at once
   assign loop_req.valid = head_valid && !head_decision.withdraw;
   assign leave = head_valid && (head_decision.withdraw || loop_req.ready);
+
+  // Busy channels, set on the take and cleared as the request leaves
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      busy_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        if (accept && (disc.disc.channel == CHAN_W'(c))) begin
+          busy_q[c] <= 1'b1;
+        end else if (leave && (head_payload.channel == CHAN_W'(c))) begin
+          busy_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign disc.seq_busy = busy_q;
 
   always_comb begin
     loop_req.req = loop_req_t'{

@@ -3,7 +3,9 @@
 // starts only in phase 0 of a 16-cycle period and then uses the shared CORDIC,
 // the power unit and the smoothing chain at fixed offsets, so records one or
 // more periods apart never meet on a shared unit. Results collect in one of
-// eight slots and leave in the order the integrations came in.
+// eight slots and leave in the order the integrations came in. An integration
+// of a channel that still has a record here or in lnt_chan_seq waits at the
+// input, so the per-channel state sees one record of a channel at a time.
 module lnt_disc
   import lnt_pkg::*;
   import lnt_disc_pkg::*;
@@ -107,6 +109,7 @@ module lnt_disc
   logic [DISC_SLOT_W-1:0] head_q;
   logic [DISC_SLOT_W-1:0] tail_q;
   logic start;
+  logic held;
   logic take;
   logic give;
   logic start_pilot;
@@ -128,6 +131,8 @@ module lnt_disc
   intg_sum_t late_im;
   logic [(1 << CHAN_W)-1:0] single_epoch;
   logic [(1 << CHAN_W)-1:0] pilot_confirmed;
+  logic [(1 << CHAN_W)-1:0] seq_busy;
+  logic [(1 << CHAN_W)-1:0] inside_q;
   fll_terms_t fll_b1i_re;
   fll_terms_t fll_b1i_im;
   fll_terms_t fll_pilot_re;
@@ -194,7 +199,7 @@ module lnt_disc
   // Start in phase 0 with a free slot. The integration is read in place
   // until it is taken, since the source holds it while valid.
   assign record = intg.intg;
-  assign start = (phase_q == '0) && intg.valid && !busy_q[tail_q];
+  assign start = (phase_q == '0) && intg.valid && !busy_q[tail_q] && !held;
   assign take = front_q[AT_TAKE];
   assign give = disc.valid && disc.ready;
   assign intg.ready = take;
@@ -202,6 +207,25 @@ module lnt_disc
   // Levels padded to every channel number, the missing ones read as 0
   assign single_epoch = (1 << CHAN_W)'(seqctl.single_epoch);
   assign pilot_confirmed = (1 << CHAN_W)'(seqctl.pilot_confirmed);
+  assign seq_busy = (1 << CHAN_W)'(disc.seq_busy);
+
+  // Same-channel interlock. A channel is inside from its start to its give
+  // here, and then in lnt_chan_seq until its loop request leaves. Both flags
+  // change on the give edge, so the channel is never seen free in between.
+  assign held = inside_q[record.channel] || seq_busy[record.channel];
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      inside_q <= '0;
+    end else begin
+      if (give) begin
+        inside_q[head_context.channel] <= 1'b0;
+      end
+      if (start) begin
+        inside_q[record.channel] <= 1'b1;
+      end
+    end
+  end
 
   // Prompt of the PLL: the B1I prompt in mode 1 and during HANDOFF and
   // PULL_IN of modes 2 and 5, the combined pilot prompt otherwise

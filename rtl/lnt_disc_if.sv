@@ -6,7 +6,11 @@ interface lnt_disc_if;
   logic ready;
   disc_t disc;
 
-  modport source(output valid, input ready, output disc);
+  // Channels with a record taken by lnt_chan_seq whose loop request has not
+  // left yet. lnt_disc starts no integration of these channels.
+  logic [NUM_CHANNELS-1:0] seq_busy;
 
-  modport sink(input valid, output ready, input disc);
+  modport source(output valid, input ready, output disc, input seq_busy);
+
+  modport sink(input valid, output ready, input disc, output seq_busy);
 endinterface

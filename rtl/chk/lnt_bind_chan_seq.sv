@@ -9,6 +9,7 @@ bind lnt_chan_seq lnt_chan_seq_chk u_chan_seq_chk (
     .req_valid           (loop_req.valid),
     .req_ready           (loop_req.ready),
     .req                 (loop_req.req),
+    .seq_busy            (disc.seq_busy),
     .decision_push       (decision_valid),
     .decision_room       (decision_ready),
     .head_valid          (head_valid),

@@ -15,6 +15,7 @@ module lnt_chan_seq_chk
     input logic      req_valid,
     input logic      req_ready,
     input loop_req_t req,
+    input logic      [NUM_CHANNELS-1:0] seq_busy,
 
     // Queues inside the unit
     input logic decision_push,
@@ -81,6 +82,7 @@ module lnt_chan_seq_chk
   logic req_leave;
   logic any_enabled_event;
   logic channel_inside;
+  logic [NUM_CHANNELS-1:0] channels_inside;
 
   assign disc_take = disc_valid && disc_ready;
   assign req_take = req_valid && req_ready;
@@ -127,9 +129,13 @@ module lnt_chan_seq_chk
   // The pipeline relies on a channel's previous record having left
   always_comb begin
     channel_inside = 1'b0;
+    channels_inside = '0;
     foreach (expected[i]) begin
       if (expected[i].channel == disc.channel) begin
         channel_inside = 1'b1;
+      end
+      if (expected[i].channel < CHAN_W'(NUM_CHANNELS)) begin
+        channels_inside[expected[i].channel] = 1'b1;
       end
     end
   end
@@ -167,6 +173,10 @@ module lnt_chan_seq_chk
 
   a_one_record_per_channel :
   assert property (disc_take |-> !channel_inside);
+
+  // lnt_disc holds a channel's next record on this vector
+  a_busy_inside :
+  assert property (seq_busy == channels_inside);
 
   // One request per record, in order, with the record's fields unchanged. A
   // withdrawn record leaves in its turn without one.

@@ -16,9 +16,11 @@ module lnt_disc_chk
     input disc_t                    disc,
     input logic  [NUM_CHANNELS-1:0] single_epoch,
     input logic  [NUM_CHANNELS-1:0] pilot_confirmed,
+    input logic  [NUM_CHANNELS-1:0] seq_busy,
 
     // Schedule inside the unit
     input logic                      start,
+    input logic                      held,
     input logic [      PERIOD_W-1:0] phase,
     input logic [NUM_DISC_SLOTS-1:0] busy,
     input logic [SMOOTH_SHIFT_W-1:0] lock_shift,
@@ -69,6 +71,7 @@ module lnt_disc_chk
   int held_q;
   int unsigned cycle_q;
   logic [NUM_CHANNELS-1:0] inside_q;
+  logic [NUM_CHANNELS-1:0] started_q;
   logic [CORDIC_LATENCY-1:0] cordic_line_q;
 
   logic take;
@@ -133,12 +136,16 @@ module lnt_disc_chk
       held_q <= 0;
       cycle_q <= 0;
       inside_q <= '0;
+      started_q <= '0;
       cordic_line_q <= '0;
     end else begin
       cycle_q <= cycle_q + 1;
       if (start) begin
         chosen_q[start_ptr_q] <= chosen;
         start_ptr_q <= start_ptr_q + 1'b1;
+        if (channel_ok) begin
+          started_q[intg.channel] <= 1'b1;
+        end
       end
       if (take) begin
         taken_q[take_ptr_q] <= taken;
@@ -151,7 +158,8 @@ module lnt_disc_chk
       if (give) begin
         give_ptr_q <= give_ptr_q + 1'b1;
         if (disc.channel < CHAN_W'(NUM_CHANNELS)) begin
-          inside_q[disc.channel] <= 1'b0;
+          inside_q[disc.channel]  <= 1'b0;
+          started_q[disc.channel] <= 1'b0;
         end
       end
       held_q <= held_q + int'(take) - int'(give);
@@ -212,9 +220,29 @@ module lnt_disc_chk
   assert property (disable iff (!rst_n)
       held_q > 0 && (cycle_q - taken_cycle_q[give_ptr_q] >= DONE_DELAY) |-> disc_valid);
 
-  // Records of one channel are at least an epoch apart
+  // One record of a channel at a time, here or in lnt_chan_seq
   a_one_record_per_channel :
   assert property (disable iff (!rst_n) take && channel_ok |-> !inside_q[intg.channel]);
+
+  a_start_channel_free :
+  assert property (disable iff (!rst_n)
+      start && channel_ok |-> !started_q[intg.channel] && !seq_busy[intg.channel]);
+
+  // The hold is exactly the channel's own flags, so other channels pass
+  a_held_own_channel :
+  assert property (disable iff (!rst_n)
+      intg_valid && channel_ok |->
+      held == (started_q[intg.channel] || seq_busy[intg.channel]));
+
+  a_held_not_started :
+  assert property (disable iff (!rst_n) held |-> !start);
+
+  c_same_channel_held :
+  cover property (disable iff (!rst_n) intg_valid && held && (phase == '0));
+
+  c_held_by_sequencer :
+  cover property (disable iff (!rst_n)
+      intg_valid && channel_ok && seq_busy[intg.channel] && !started_q[intg.channel]);
 
   // Schedule
   a_start_in_phase :

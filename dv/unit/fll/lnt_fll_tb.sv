@@ -235,6 +235,7 @@ module lnt_fll_tb;
   );
 
   assign disc.ready = 1'b1;
+  assign disc.seq_busy = '0;
   assign disc_bus.req_valid = 1'b0;
   assign disc_bus.req_write = 1'b0;
   assign disc_bus.req_addr = '0;
