@@ -2145,6 +2145,15 @@ LATE_UPDATE. With 24 channels the loop needs about 15 us
 per round of updates, far less than the shortest integration, so the counter
 must stay at zero.
 
+The integrations of one channel are processed one at a time, in their order.
+When the dump queue holds two or more integrations of a channel (after its
+output has stalled, for example), the next one waits at the head of the queue
+until the loop has taken the update request of the previous one. The
+integrations of other channels behind it wait as well, for about 110 core
+cycles plus the loop's time for the requests ahead (about 50 cycles each). In
+normal operation a channel's integrations are at least an epoch apart and
+nothing waits.
+
 Code phase is not stepped. A correction is a slew, a signed code-rate offset
 R of at most ``LOOP_F_TICK >> 1`` held for K_s samples from a dump, so the code
 phase stays continuous and only moves forward, no extra epoch can appear and the

@@ -37,7 +37,8 @@ Ports
      - Core clock and synchronous reset
    * - disc
      - lnt_disc_if.sink
-     - Discriminator records from lnt_disc
+     - Discriminator records from lnt_disc, and to it the busy channels
+       (seq_busy)
    * - loop_req
      - lnt_loop_req_if.source
      - One loop request per record, in record order, none for a record that
@@ -146,7 +147,12 @@ one.
 
 The histories are read early and written late. This is safe because a
 channel's next record arrives only after its previous one has left the unit,
-which the checker asserts. The previous-record history is written in stage 1
+which the checker asserts. A channel is busy from its record's take until
+the record's loop request leaves (or the record is withdrawn), and
+``disc.seq_busy`` carries one flag per channel to lnt_disc, which starts no
+record of a busy channel. The flag is set on the take and cleared on the
+leave, so when the dump queue holds several integrations of one channel, they
+pass one at a time. The previous-record history is written in stage 1
 for every record, stale ones included. A stale record can only be followed by
 the first record of a new run, and a record starts a fresh history when its
 first flag is set or its generation differs from the stored one.

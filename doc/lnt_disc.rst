@@ -38,7 +38,8 @@ Ports
      - Integrations from lnt_dump
    * - disc
      - lnt_disc_if.source
-     - Discriminator records to lnt_chan_seq
+     - Discriminator records to lnt_chan_seq, and back from it the channels
+       whose records it still holds (seq_busy)
    * - seqctl
      - lnt_seqctl_if.sink
      - single_epoch and pilot_confirmed of every channel
@@ -53,18 +54,36 @@ Operation
 Start and front end
 -------------------
 
-A record starts when the period is in phase 0, an integration is offered and
-the next slot is free. The integration is not copied. We read it in place on
+A record starts when the period is in phase 0, an integration is offered, the
+next slot is free and the integration's channel is not busy. The integration is not copied. We read it in place on
 offsets 0 to 3 while the source holds it, and take it (ready high) on offset 3.
 This saves an input register of nearly 1,000 bits and is safe because a
 valid/ready source must hold its data until it is taken.
 
 The sequencer levels are sampled in the start cycle, three cycles before the
 take. They only change when the sequencer handles the channel's previous
-record, which left this unit at least an epoch earlier, so the difference can
-not be seen at the ports. The start cycle fixes the PLL prompt (pref_pilot), the
-PLL type (pll_four_quadrant) and the DLL code as the specification's source
-table gives them.
+record, and the interlock below makes sure that this has happened, so the
+difference can not be seen at the ports. The start cycle fixes the PLL prompt
+(pref_pilot), the PLL type (pll_four_quadrant) and the DLL code as the
+specification's source table gives them.
+
+Integrations of one channel are taken one at a time. In normal operation they
+are at least an epoch apart, but when lnt_chan_seq or the dump queue's output
+has stalled, the queue can hold two or more integrations of one channel back
+to back. The one-epoch FLL row, the smoothed lock sums and the sequencer's
+histories and states are all read-modify-write per channel, and the sequencer
+levels must already reflect the previous record. So a channel is busy from
+its record's start here until lnt_chan_seq has passed the record's loop
+request to lnt_loop (or withdrawn it). lnt_disc keeps a flag per channel from
+the start to the give, and lnt_chan_seq returns one from its take to the
+request's leave on ``disc.seq_busy``. Both change on the give edge, so there is
+no gap between them. An integration of a busy channel waits at the head of the
+queue with ready low, and the integrations behind it wait too, because the
+queue keeps its order. The wait is about 110 cycles for the previous record to
+pass through lnt_disc and lnt_chan_seq's pipeline, plus the time lnt_loop
+needs for the requests ahead of it (47 to 50 cycles each). The hold never
+fires in normal flow, where a channel's integrations are an epoch or more
+apart, so the rate of one record per period is kept for every other case.
 
 The combined pilot prompt is formed in two cycles, first 3 P_boc6 and then
 ``P_pilot +- (3 P_boc6) >>> 3``. It is kept at 33 bits because its magnitude can
@@ -253,8 +272,9 @@ values in one 264-bit word of a 24-word lnt_ram_1r1w. A record reads the word
 on offset 11, runs the four sums one per cycle through a chain of subtract,
 arithmetic shift by SH and add, and writes the word back on offset 23. A record
 with first = 1 feeds zero as the old sum and skips the shift, so the chain
-loads the new value. Records of one channel are at least an epoch apart, so a
-read never meets a pending write of the same channel.
+loads the new value. Records of one channel are taken one at a time (see
+`Start and front end`_), so a read never meets a pending write of the same
+channel.
 
 C/N0 is formed as a difference of two levels, so no division is needed and
 its range is not limited.
