@@ -36,3 +36,4 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lnt_corr_engine.sv" -match "*'in_slot'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnt_*_regs.sv" -match "*'access'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnt_*_regs.sv" -match "*'error'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lnt_*_regs.sv" -match "*'request_ok'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lnt_smp_in.sv" -match "*'request_ok'*"

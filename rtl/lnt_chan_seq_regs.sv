@@ -111,11 +111,7 @@ module lnt_chan_seq_regs
   logic [CHAN_W-1:0] cmd_channel_q;
   seq_cmd_e cmd_q;
 
-  logic access;
   logic [OFFSET_W-1:0] offset;
-  logic in_window;
-  logic aligned;
-  logic full_strobe;
   logic [BLOCK_W-1:0] block;
   logic [BLOCK_W-1:0] block_index;
   logic [CHAN_W-1:0] channel;
@@ -150,7 +146,6 @@ module lnt_chan_seq_regs
   logic mapped;
   logic read_only;
   logic refused;
-  logic error;
   logic write_ok;
 
   logic [DWELL_W-1:0] write_dwell;
@@ -162,14 +157,30 @@ module lnt_chan_seq_regs
   logic [NUM_CHANNELS-1:0] summary;
   reg_data_t read_data;
 
-  // Decode
-  assign reg_bus.req_ready = rst_n;
-  assign access = reg_bus.req_valid && reg_bus.req_ready;
-  assign offset = reg_bus.req_addr[OFFSET_W-1:0];
-  assign in_window = reg_bus.req_addr[REG_ADDR_W-1:OFFSET_W] == SEQ_BASE[REG_ADDR_W-1:OFFSET_W];
-  assign aligned = offset[1:0] == 2'b00;
-  assign full_strobe = reg_bus.req_wstrb == '1;
+  // Window signals from the slave cell
+  logic access;
+  logic error;
+  logic request_ok;
 
+  lnt_reg_slave #(
+      .BASE(SEQ_BASE),
+      .OFFSET_W(OFFSET_W)
+  ) u_slave (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_bus(reg_bus),
+      .mapped(mapped),
+      .read_only(read_only),
+      .refused(refused),
+      .read_data(read_data),
+      .access(access),
+      .offset(offset),
+      .request_ok(request_ok),
+      .error(error),
+      .write_ok(write_ok)
+  );
+
+  // Decode
   assign block = offset[OFFSET_W-1:4];
   assign block_index = block - FIRST_BLOCK;
   assign channel = block_index[CHAN_W-1:0];
@@ -245,10 +256,6 @@ module lnt_chan_seq_regs
           ((channel_mode == MODE_OFF) || !step_ok || !entry_ok));
     end
   end
-
-  assign error = !in_window || !aligned || !mapped ||
-      (reg_bus.req_write && (!full_strobe || read_only || refused));
-  assign write_ok = access && reg_bus.req_write && !error;
 
   // Global registers
   always_ff @(posedge clk) begin
@@ -454,21 +461,6 @@ module lnt_chan_seq_regs
     end
     if (hit_event_en) begin
       read_data = REG_DATA_W'(channel_enables);
-    end
-  end
-
-  // Response, one cycle after the request
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reg_bus.rsp_valid <= 1'b0;
-      reg_bus.rsp_error <= 1'b0;
-      reg_bus.rsp_rdata <= '0;
-    end else begin
-      reg_bus.rsp_valid <= access;
-      if (access) begin
-        reg_bus.rsp_error <= error;
-        reg_bus.rsp_rdata <= (error || reg_bus.req_write) ? '0 : read_data;
-      end
     end
   end
 

@@ -50,7 +50,6 @@ module lnt_code_regs
   localparam logic [TABLE_SELECT_W-1:0] SELECT_CODE_TABLE = 3'd0;
   localparam logic [TABLE_SELECT_W-1:0] SELECT_SEC_TABLE = 3'd1;
   localparam logic [WINDOW_W-1:0] STATUS_OFFSET = 12'h400;
-  localparam logic [REG_STRB_W-1:0] STRB_FULL = '1;
 
   typedef enum logic [1:0] {
     REG_IDLE      = 2'd0,
@@ -65,21 +64,25 @@ module lnt_code_regs
   } status_reg_t;
 
   reg_state_e state_q;
-  logic access;
 
   // Decode
   logic in_window;
   logic in_code_ram;
   logic in_sec_ram;
-  logic [WINDOW_W-1:0] offset;
   logic [TABLE_SELECT_W-1:0] table_select;
   logic [CODE_ENTRY_W-1:0] entry;
   logic is_len;
   logic hit_code_table;
   logic hit_sec_table;
   logic hit_status;
+  logic in_ram;
+  logic mapped;
   logic refused;
   logic table_write;
+  logic ram_take;
+  logic ram_read;
+  logic ram_blocked;
+  logic ram_read_done;
 
   logic [LEN_W-1:0] write_len;
   logic [SEC_LEN_W-1:0] write_sec_len;
@@ -105,17 +108,45 @@ module lnt_code_regs
   reg_data_t ram_rdata;
   status_reg_t status;
 
-  // One access at a time, taken whenever none is open. A table or status access
-  // may pass a write that waits for the port, an SRAM access may not.
-  assign reg_bus.req_ready = rst_n && (state_q == REG_IDLE) &&
-      !(ram_valid_q && (in_code_ram || in_sec_ram));
-  assign access = reg_bus.req_valid && reg_bus.req_ready;
+  // Window signals from the slave cell
+  logic access;
+  logic error;
+  logic request_ok;
+  logic write_ok;
+  logic [WINDOW_W-1:0] offset;
+
+  // One access at a time, and an SRAM read is held until its data is back. A
+  // table or status access may pass a write that waits for the port, an SRAM
+  // access may not.
+  lnt_reg_slave #(
+      .BASE(CODE_BASE),
+      .OFFSET_W(WINDOW_W),
+      .DECODE_WINDOW(1'b0)
+  ) u_slave (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_bus(reg_bus),
+      .mapped(mapped),
+      .read_only(hit_status),
+      .refused(refused),
+      .read_data(read_data),
+      .hold(ram_read),
+      .stall(ram_blocked),
+      .held_done(ram_read_done),
+      .held_error(1'b0),
+      .held_data(ram_rdata),
+      .access(access),
+      .offset(offset),
+      .request_ok(request_ok),
+      .error(error),
+      .write_ok(write_ok)
+  );
 
   assign in_window = reg_bus.req_addr[REG_ADDR_W-1:WINDOW_W] == CODE_BASE[REG_ADDR_W-1:WINDOW_W];
   assign in_code_ram = reg_bus.req_addr[REG_ADDR_W-1:REG_ADDR_W-2] == 2'b01;
   assign in_sec_ram = reg_bus.req_addr[REG_ADDR_W-1:SEC_ADDR_W+2] ==
       SEC_RAM_BASE[REG_ADDR_W-1:SEC_ADDR_W+2];
-  assign offset = reg_bus.req_addr[WINDOW_W-1:0];
+  assign in_ram = in_code_ram || in_sec_ram;
   assign table_select = offset[WINDOW_W-1-:TABLE_SELECT_W];
   assign entry = offset[ENTRY_STRIDE_W+:CODE_ENTRY_W];
   assign is_len = offset[2];
@@ -141,24 +172,14 @@ module lnt_code_regs
   end
 
   // Refusals
-  always_comb begin
-    refused = 1'b0;
-    if (reg_bus.req_addr[1:0] != '0) begin
-      refused = 1'b1;
-    end else if (reg_bus.req_write && (reg_bus.req_wstrb != STRB_FULL)) begin
-      refused = 1'b1;
-    end else if (!(hit_code_table || hit_sec_table || hit_status || in_code_ram || in_sec_ram)) begin
-      refused = 1'b1;
-    end else if (reg_bus.req_write && hit_status) begin
-      refused = 1'b1;
-    end else if (reg_bus.req_write && hit_code_table && is_len && !write_len_ok) begin
-      refused = 1'b1;
-    end else if (reg_bus.req_write && hit_sec_table && is_len && !write_sec_len_ok) begin
-      refused = 1'b1;
-    end
-  end
+  assign mapped = hit_code_table || hit_sec_table || hit_status || in_ram;
+  assign refused = is_len && ((hit_code_table && !write_len_ok) ||
+      (hit_sec_table && !write_sec_len_ok));
 
-  assign table_write = access && reg_bus.req_write && !refused && (hit_code_table || hit_sec_table);
+  assign table_write = write_ok && (hit_code_table || hit_sec_table);
+  assign ram_take = access && !error && in_ram;
+  assign ram_read = in_ram && !reg_bus.req_write;
+  assign ram_blocked = ram_valid_q && in_ram;
 
   // Table reads
   always_comb begin
@@ -229,6 +250,7 @@ module lnt_code_regs
   assign ram_grant  = ram_code_q ? code_grant : sec_grant;
   assign ram_rvalid = ram_code_q ? code_rvalid : sec_rvalid;
   assign ram_rdata  = ram_code_q ? code_rdata : sec_rdata;
+  assign ram_read_done = (state_q == REG_WAIT_DATA) && ram_rvalid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -236,29 +258,20 @@ module lnt_code_regs
       ram_valid_q <= 1'b0;
       ram_code_q <= 1'b0;
       ram_write_q <= 1'b0;
-      reg_bus.rsp_valid <= 1'b0;
-      reg_bus.rsp_error <= 1'b0;
     end else begin
-      reg_bus.rsp_valid <= 1'b0;
       if (ram_valid_q && ram_grant) begin
         ram_valid_q <= 1'b0;
       end
 
       case (state_q)
         REG_IDLE: begin
-          if (access && !refused && (in_code_ram || in_sec_ram)) begin
+          if (ram_take) begin
             ram_valid_q <= 1'b1;
             ram_code_q <= in_code_ram;
             ram_write_q <= reg_bus.req_write;
-            if (reg_bus.req_write) begin
-              reg_bus.rsp_valid <= 1'b1;
-              reg_bus.rsp_error <= 1'b0;
-            end else begin
+            if (!reg_bus.req_write) begin
               state_q <= REG_WAIT_PORT;
             end
-          end else if (access) begin
-            reg_bus.rsp_valid <= 1'b1;
-            reg_bus.rsp_error <= refused;
           end
         end
         REG_WAIT_PORT: begin
@@ -269,8 +282,6 @@ module lnt_code_regs
         REG_WAIT_DATA: begin
           if (ram_rvalid) begin
             state_q <= REG_IDLE;
-            reg_bus.rsp_valid <= 1'b1;
-            reg_bus.rsp_error <= 1'b0;
           end
         end
         default: begin
@@ -283,22 +294,10 @@ module lnt_code_regs
   // Only an SRAM access loads the port register, since table and status
   // accesses may arrive while a write still waits in it.
   always_ff @(posedge clk) begin
-    if (access && (in_code_ram || in_sec_ram)) begin
+    if (access && in_ram) begin
       ram_addr_q  <= in_code_ram ? reg_bus.req_addr[2+:CODE_ADDR_W] :
           CODE_ADDR_W'(reg_bus.req_addr[2+:SEC_ADDR_W]);
       ram_wdata_q <= reg_bus.req_wdata;
-    end
-  end
-
-  // Read data is zero for writes and refusals
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reg_bus.rsp_rdata <= '0;
-    end else if ((state_q == REG_IDLE) && access) begin
-      reg_bus.rsp_rdata <= (refused || reg_bus.req_write || in_code_ram || in_sec_ram) ? '0 :
-          read_data;
-    end else if ((state_q == REG_WAIT_DATA) && ram_rvalid) begin
-      reg_bus.rsp_rdata <= ram_rdata;
     end
   end
 

@@ -22,30 +22,41 @@ module lnt_disc_regs
   localparam logic [SMOOTH_SHIFT_W-1:0] SHIFT_MIN = 4'd1;
   localparam logic [SMOOTH_SHIFT_W-1:0] SHIFT_MAX = 4'd10;
 
-  logic access;
   logic [OFFSET_W-1:0] offset;
-  logic in_window;
-  logic aligned;
-  logic full_strobe;
 
   logic hit_cn0_scale;
   logic hit_lock_filter;
   logic mapped;
   logic refused;
-  logic error;
   logic write_ok;
 
   logic [SMOOTH_SHIFT_W-1:0] write_shift;
   reg_data_t read_data;
 
-  // Decode
-  assign reg_bus.req_ready = rst_n;
-  assign access = reg_bus.req_valid && reg_bus.req_ready;
-  assign offset = reg_bus.req_addr[OFFSET_W-1:0];
-  assign in_window = reg_bus.req_addr[REG_ADDR_W-1:OFFSET_W] == DISC_BASE[REG_ADDR_W-1:OFFSET_W];
-  assign aligned = offset[1:0] == 2'b00;
-  assign full_strobe = reg_bus.req_wstrb == '1;
+  // Window signals from the slave cell
+  logic access;
+  logic error;
+  logic request_ok;
 
+  lnt_reg_slave #(
+      .BASE(DISC_BASE),
+      .OFFSET_W(OFFSET_W)
+  ) u_slave (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_bus(reg_bus),
+      .mapped(mapped),
+      .read_only(1'b0),
+      .refused(refused),
+      .read_data(read_data),
+      .access(access),
+      .offset(offset),
+      .request_ok(request_ok),
+      .error(error),
+      .write_ok(write_ok)
+  );
+
+  // Decode
   assign hit_cn0_scale = offset == CN0_SCALE_OFFSET;
   assign hit_lock_filter = offset == LOCK_FILTER_OFFSET;
   assign mapped = hit_cn0_scale || hit_lock_filter;
@@ -53,10 +64,6 @@ module lnt_disc_regs
   // Refused values
   assign write_shift = reg_bus.req_wdata[SMOOTH_SHIFT_W-1:0];
   assign refused = hit_lock_filter && ((write_shift < SHIFT_MIN) || (write_shift > SHIFT_MAX));
-
-  assign error = !in_window || !aligned || !mapped ||
-      (reg_bus.req_write && (!full_strobe || refused));
-  assign write_ok = access && reg_bus.req_write && !error;
 
   // Writable registers
   always_ff @(posedge clk) begin
@@ -81,21 +88,6 @@ module lnt_disc_regs
     end
     if (hit_lock_filter) begin
       read_data = REG_DATA_W'(lock_shift);
-    end
-  end
-
-  // Response, one cycle after the request
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reg_bus.rsp_valid <= 1'b0;
-      reg_bus.rsp_error <= 1'b0;
-      reg_bus.rsp_rdata <= '0;
-    end else begin
-      reg_bus.rsp_valid <= access;
-      if (access) begin
-        reg_bus.rsp_error <= error;
-        reg_bus.rsp_rdata <= (error || reg_bus.req_write) ? '0 : read_data;
-      end
     end
   end
 

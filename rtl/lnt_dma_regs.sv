@@ -77,39 +77,52 @@ module lnt_dma_regs
     logic [CACHE_W-1:0] cache;
   } axi_cfg_reg_t;
 
-  logic access;
   logic [WINDOW_W-1:0] offset;
-  logic in_window;
-  logic aligned;
-  logic full_strobe;
   logic hit_ring;
   logic hit_axi_cfg;
   logic hit_fifo_peak;
   ring_t ring;
   ring_reg_e ring_reg;
   logic ring_enabled;
+  logic mapped;
   logic refused;
   logic read_only;
-  logic error;
   logic write_ok;
 
   ring_ptr_t write_ptr_value;
   axi_cfg_reg_t read_axi_cfg;
   reg_data_t read_data;
 
-  // Decode
-  assign reg_bus.req_ready = rst_n;
-  assign access = reg_bus.req_valid && reg_bus.req_ready;
-  assign offset = reg_bus.req_addr[WINDOW_W-1:0];
-  assign in_window = reg_bus.req_addr[REG_ADDR_W-1:WINDOW_W] == DMA_BASE[REG_ADDR_W-1:WINDOW_W];
-  assign aligned = offset[1:0] == 2'b00;
-  assign full_strobe = reg_bus.req_wstrb == '1;
+  // Window signals from the slave cell
+  logic access;
+  logic error;
+  logic request_ok;
 
+  lnt_reg_slave #(
+      .BASE(DMA_BASE),
+      .OFFSET_W(WINDOW_W)
+  ) u_slave (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_bus(reg_bus),
+      .mapped(mapped),
+      .read_only(read_only),
+      .refused(refused),
+      .read_data(read_data),
+      .access(access),
+      .offset(offset),
+      .request_ok(request_ok),
+      .error(error),
+      .write_ok(write_ok)
+  );
+
+  // Decode
   // Ring blocks hold eight registers in the lower half of each 0x40 bytes
   assign hit_ring = (offset[WINDOW_W-1:RING_BLOCK_W+RING_W] == '0) &&
       (offset[RING_BLOCK_W-1] == 1'b0);
   assign hit_axi_cfg = offset == AXI_CFG_OFFSET;
   assign hit_fifo_peak = offset == FIFO_PEAK_OFFSET;
+  assign mapped = hit_ring || hit_axi_cfg || hit_fifo_peak;
   assign ring = offset[RING_BLOCK_W+:RING_W];
   assign ring_reg = ring_reg_e'(offset[2+:REG_SEL_W]);
   assign ring_enabled = ring_en[ring];
@@ -131,9 +144,6 @@ module lnt_dma_regs
   end
 
   assign read_only = hit_ring && (ring_reg == RING_WPTR);
-  assign error = !in_window || !aligned || !(hit_ring || hit_axi_cfg || hit_fifo_peak) ||
-      (reg_bus.req_write && (!full_strobe || read_only || refused));
-  assign write_ok = access && reg_bus.req_write && !error;
 
   // Ring settings
   always_comb begin
@@ -229,21 +239,6 @@ module lnt_dma_regs
         end
         default: read_data = REG_DATA_W'(ring_thresh[ring]);
       endcase
-    end
-  end
-
-  // Response, one cycle after the request
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      reg_bus.rsp_valid <= 1'b0;
-      reg_bus.rsp_error <= 1'b0;
-      reg_bus.rsp_rdata <= '0;
-    end else begin
-      reg_bus.rsp_valid <= access;
-      if (access) begin
-        reg_bus.rsp_error <= error;
-        reg_bus.rsp_rdata <= (error || reg_bus.req_write) ? '0 : read_data;
-      end
     end
   end
 

@@ -322,11 +322,8 @@ module lnt_smp_in
 
   logic access;
   logic access_read;
-  logic access_write;
   logic [OFFSET_W-1:0] offset;
-  logic in_window;
   logic aligned;
-  logic full_strobe;
   logic [HIST_BIN_W-1:0] hist_bin;
 
   logic hit_cfg;
@@ -346,19 +343,32 @@ module lnt_smp_in
 
   write_word_t write_word;
   logic refused;
+  logic request_ok;
   logic error;
   logic write_ok;
   logic [REG_DATA_W-1:0] read_data;
 
   // No request is taken while the core domain is in reset
-  assign reg_bus.req_ready = rst_core_n;
-  assign access = reg_bus.req_valid && reg_bus.req_ready;
+  lnt_reg_slave #(
+      .BASE(SMP_BASE),
+      .OFFSET_W(OFFSET_W)
+  ) u_slave (
+      .clk(clk_core),
+      .rst_n(rst_core_n),
+      .reg_bus(reg_bus),
+      .mapped(mapped),
+      .read_only(read_only),
+      .refused(refused),
+      .read_data(read_data),
+      .access(access),
+      .offset(offset),
+      .request_ok(request_ok),
+      .error(error),
+      .write_ok(write_ok)
+  );
+
   assign access_read = access && !reg_bus.req_write;
-  assign access_write = access && reg_bus.req_write;
-  assign offset = reg_bus.req_addr[OFFSET_W-1:0];
-  assign in_window = reg_bus.req_addr[REG_ADDR_W-1:OFFSET_W] == SMP_BASE[REG_ADDR_W-1:OFFSET_W];
   assign aligned = offset[1:0] == 2'b00;
-  assign full_strobe = reg_bus.req_wstrb == '1;
   assign hist_bin = offset[2+:HIST_BIN_W];
 
   assign hit_cfg = offset == SMP_CFG[OFFSET_W-1:0];
@@ -397,10 +407,6 @@ module lnt_smp_in
       refused = write_word.tmark_ctrl.arm && (tmark_busy || !link_ready);
     end
   end
-
-  assign error = !in_window || !aligned || !mapped ||
-      (reg_bus.req_write && (!full_strobe || read_only || refused));
-  assign write_ok = access_write && !error;
 
   assign hist_restart = write_ok && hit_hist_cfg;
   assign tmark_arm = write_ok && hit_tmark_ctrl && write_word.tmark_ctrl.arm;
@@ -498,21 +504,6 @@ module lnt_smp_in
     end
     if (hit_hist_bin) begin
       read_data = REG_DATA_W'(hist_bank[hist_bin]);
-    end
-  end
-
-  // Response, one cycle after the request
-  always_ff @(posedge clk_core) begin
-    if (!rst_core_n) begin
-      reg_bus.rsp_valid <= 1'b0;
-      reg_bus.rsp_error <= 1'b0;
-      reg_bus.rsp_rdata <= '0;
-    end else begin
-      reg_bus.rsp_valid <= access;
-      if (access) begin
-        reg_bus.rsp_error <= error;
-        reg_bus.rsp_rdata <= (error || reg_bus.req_write) ? '0 : read_data;
-      end
     end
   end
 
