@@ -1,7 +1,9 @@
 // NCO register window, 256 bytes a channel. Staging and shadow registers are
-// flops here and in the shadow unit. A GO hands a copy of the channel's
-// staging registers to the start checks and answers when they are done, and a
-// read of NCO_B1C_PHASE snapshots the live entry through a free read cycle.
+// flops here and in the shadow unit. The request is registered once before the
+// slave cell decodes it, so the earliest answer comes two cycles after the
+// request. A GO hands a copy of the channel's staging registers to the start
+// checks and is held until they are done, and a read of NCO_B1C_PHASE
+// snapshots the live entry through a free read cycle.
 module lnt_nco_regs
   import lnt_pkg::*;
   import lnt_nco_pkg::*;
@@ -58,6 +60,7 @@ module lnt_nco_regs
 );
 
   localparam int unsigned OFFSET_W = $clog2(NCO_STRIDE);
+  localparam int unsigned WINDOW_OFFSET_W = OFFSET_W + CHAN_W;
   localparam int unsigned START_GO_BIT = 0;
   localparam int unsigned START_STOP_BIT = 1;
   localparam int unsigned STATUS_LATE_BIT = 2;
@@ -65,12 +68,11 @@ module lnt_nco_regs
   localparam int unsigned STATUS_PENDING_LSB = 4;
   localparam int unsigned STATUS_GEN_LSB = 16;
 
-  typedef enum logic [2:0] {
-    REGS_IDLE = 3'd0,
-    REGS_DECODE = 3'd1,
-    REGS_GO = 3'd2,
-    REGS_SNAP = 3'd3,
-    REGS_LIVE = 3'd4
+  typedef enum logic [1:0] {
+    REGS_IDLE = 2'd0,
+    REGS_GO   = 2'd1,
+    REGS_SNAP = 2'd2,
+    REGS_LIVE = 2'd3
   } regs_e;
 
   // Live values of one channel, as taken by a snapshot
@@ -85,21 +87,18 @@ module lnt_nco_regs
   } snapshot_t;
 
   regs_e state_q;
+  logic stage_valid_q;
   logic write_q;
-  logic [CHAN_W-1:0] channel_q;
-  reg_addr_t offset_q;
+  reg_addr_t addr_q;
   reg_data_t wdata_q;
-  logic bad_q;
-
-  logic rsp_valid_q;
-  logic rsp_error_q;
-  reg_data_t rsp_rdata_q;
+  logic [REG_STRB_W-1:0] wstrb_q;
+  logic [CHAN_W-1:0] channel;
+  reg_addr_t reg_offset;
 
   staging_t [NUM_CHANNELS-1:0] staging_q;
   logic snap_valid_q;
   snapshot_t snap_q;
 
-  logic req_bad;
   run_e run_sel;
   logic [GEN_W-1:0] gen_sel;
   logic late_sel;
@@ -112,7 +111,7 @@ module lnt_nco_regs
   staging_t staging;
   shadow_t shadow;
 
-  // Decode of the held request
+  // Decode of the registered request
   logic is_staging;
   logic is_shadow;
   logic is_start;
@@ -120,6 +119,8 @@ module lnt_nco_regs
   logic is_commit;
   logic is_live;
   logic mapped;
+  logic read_only;
+  logic refused;
   logic go_bit;
   logic stop_bit;
   fields_t fields;
@@ -131,27 +132,83 @@ module lnt_nco_regs
   reg_data_t read_value;
   reg_data_t status;
   reg_data_t live_value;
+  reg_data_t read_data;
   logic [1:0] run_code;
+  logic go_take;
+  logic snap_take;
+  logic hold;
+  logic held_done;
+  logic held_error;
+  reg_data_t held_data;
 
-  // Request capture
-  assign req_ready = state_q == REGS_IDLE;
-  assign req_bad = (req_addr[1:0] != 2'b00) || (req_write && (req_wstrb != '1)) ||
-      (req_addr < NCO_BASE) || (req_addr >= NCO_BASE + NCO_SIZE);
+  // Window signals from the slave cell
+  logic access;
+  logic error;
+  logic request_ok;
+  logic write_ok;
+  logic [WINDOW_OFFSET_W-1:0] offset;
+
+  // Request stage
+  lnt_reg_if stage_bus ();
+
+  assign req_ready = stage_bus.req_ready && !stage_valid_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= req_valid && req_ready;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (req_valid && req_ready) begin
       write_q <= req_write;
-      channel_q <= req_addr[OFFSET_W+:CHAN_W];
-      offset_q <= req_addr & (NCO_STRIDE - 20'h1);
+      addr_q  <= req_addr;
       wdata_q <= req_wdata;
-      bad_q <= req_bad;
+      wstrb_q <= req_wstrb;
     end
   end
 
-  assign lane = channel_q[CHAN_W-1:SLOT_W];
-  assign slot = channel_q[SLOT_W-1:0];
+  assign stage_bus.req_valid = stage_valid_q;
+  assign stage_bus.req_write = write_q;
+  assign stage_bus.req_addr = addr_q;
+  assign stage_bus.req_wdata = wdata_q;
+  assign stage_bus.req_wstrb = wstrb_q;
 
-  // Channel and lane selects. An address past the last channel is refused.
+  assign rsp_valid = stage_bus.rsp_valid;
+  assign rsp_error = stage_bus.rsp_error;
+  assign rsp_rdata = stage_bus.rsp_rdata;
+
+  lnt_reg_slave #(
+      .BASE(NCO_BASE),
+      .OFFSET_W(WINDOW_OFFSET_W)
+  ) u_slave (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reg_bus(stage_bus),
+      .mapped(mapped),
+      .read_only(read_only),
+      .refused(refused),
+      .read_data(read_data),
+      .hold(hold),
+      .held_done(held_done),
+      .held_error(held_error),
+      .held_data(held_data),
+      .access(access),
+      .offset(offset),
+      .request_ok(request_ok),
+      .error(error),
+      .write_ok(write_ok)
+  );
+
+  assign channel = offset[OFFSET_W+:CHAN_W];
+  assign reg_offset = reg_addr_t'(offset[OFFSET_W-1:0]);
+
+  assign lane = channel[CHAN_W-1:SLOT_W];
+  assign slot = channel[SLOT_W-1:0];
+
+  // Channel and lane selects
   always_comb begin
     staging = '0;
     shadow = '0;
@@ -161,7 +218,7 @@ module lnt_nco_regs
     slewing_sel = 1'b0;
     pending_sel = '0;
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-      if (channel_q == CHAN_W'(c)) begin
+      if (channel == CHAN_W'(c)) begin
         staging = staging_q[c];
         shadow = host_shadow[c];
         run_sel = run_state[c];
@@ -180,7 +237,7 @@ module lnt_nco_regs
       if (lane == ENGINE_W'(e)) begin
         rd_grant_sel = ctx_rd_grant[e];
         rd_snap_sel = '{
-            channel: channel_q,
+            channel: channel,
             b1c: ctx_rd_data[e].b1c,
             b1i: ctx_rd_data[e].b1i,
             code_frac: ctx_rd_data[e].frac,
@@ -193,20 +250,23 @@ module lnt_nco_regs
   end
 
   // Register classes
-  assign is_staging = offset_q inside {NCO_STG_B1C_PHASE, NCO_STG_B1C_FREQ, NCO_STG_B1I_PHASE,
+  assign is_staging = reg_offset inside {NCO_STG_B1C_PHASE, NCO_STG_B1C_FREQ, NCO_STG_B1I_PHASE,
                                        NCO_STG_B1I_FREQ, NCO_STG_CODE_FRAC, NCO_STG_CODE_TICK,
                                        NCO_STG_CODE_FREQ, NCO_STG_EPOCH, NCO_STG_START_LO,
                                        NCO_STG_START_HI};
-  assign is_shadow = offset_q inside {NCO_SHD_B1C_FREQ, NCO_SHD_B1I_FREQ, NCO_SHD_CODE_FREQ,
+  assign is_shadow = reg_offset inside {NCO_SHD_B1C_FREQ, NCO_SHD_B1I_FREQ, NCO_SHD_CODE_FREQ,
                                       NCO_SHD_SLEW_RATE, NCO_SHD_SLEW_COUNT, NCO_SHD_STEP};
-  assign is_start = offset_q == NCO_START;
-  assign is_status = offset_q == NCO_STATUS;
-  assign is_commit = offset_q == NCO_COMMIT;
-  assign is_live = offset_q inside {NCO_B1C_PHASE, NCO_B1C_CYCLES, NCO_B1C_FREQ, NCO_B1I_PHASE,
+  assign is_start = reg_offset == NCO_START;
+  assign is_status = reg_offset == NCO_STATUS;
+  assign is_commit = reg_offset == NCO_COMMIT;
+  assign is_live = reg_offset inside {NCO_B1C_PHASE, NCO_B1C_CYCLES, NCO_B1C_FREQ, NCO_B1I_PHASE,
                                     NCO_B1I_CYCLES, NCO_B1I_FREQ, NCO_CODE_FRAC, NCO_CODE_TICK,
                                     NCO_CODE_FREQ, NCO_EPOCH};
-  assign mapped = !bad_q && (is_staging || is_shadow || is_start || is_status || is_commit ||
-                             is_live);
+
+  // An address past the last channel is refused
+  assign mapped = (channel < CHAN_W'(NUM_CHANNELS)) &&
+      (is_staging || is_shadow || is_start || is_status || is_commit || is_live);
+  assign read_only = is_status || is_live;
 
   assign go_bit = wdata_q[START_GO_BIT];
   assign stop_bit = wdata_q[START_STOP_BIT];
@@ -214,8 +274,12 @@ module lnt_nco_regs
   assign commit_gen = wdata_q[COMMIT_GEN_LSB+:GEN_W];
   assign channel_running = run_sel == RUN_RUNNING;
   assign slew_magnitude = wdata_q[FREQ_W-1] ? (~wdata_q + 1'b1) : wdata_q;
-  assign slew_refused = (offset_q == NCO_SHD_SLEW_RATE) && (slew_magnitude > (f_tick >> 1));
-  assign snap_hit = snap_valid_q && (snap_q.channel == channel_q) && (offset_q != NCO_B1C_PHASE);
+  assign slew_refused = (reg_offset == NCO_SHD_SLEW_RATE) && (slew_magnitude > (f_tick >> 1));
+  assign snap_hit = snap_valid_q && (snap_q.channel == channel) && (reg_offset != NCO_B1C_PHASE);
+
+  // Refused values, where a START must set exactly one of GO and STOP
+  assign refused = slew_refused || (is_start && (go_bit == stop_bit)) ||
+      (is_commit && ((fields == '0) || !channel_running));
 
   // Status word
   always_comb begin
@@ -235,7 +299,7 @@ module lnt_nco_regs
   // Read values of staging, shadow and status registers
   always_comb begin
     read_value = '0;
-    case (offset_q)
+    case (reg_offset)
       NCO_STG_B1C_PHASE: read_value = staging.b1c_phase;
       NCO_STG_B1C_FREQ: read_value = staging.b1c_freq;
       NCO_STG_B1I_PHASE: read_value = staging.b1i_phase;
@@ -260,7 +324,7 @@ module lnt_nco_regs
   // Live values from the snapshot
   always_comb begin
     live_value = '0;
-    case (offset_q)
+    case (reg_offset)
       NCO_B1C_PHASE: live_value = snap_q.b1c.phase;
       NCO_B1C_CYCLES: live_value = snap_q.b1c.cycles;
       NCO_B1C_FREQ: live_value = snap_q.b1c.freq;
@@ -275,64 +339,35 @@ module lnt_nco_regs
     endcase
   end
 
-  // Access sequence
+  assign read_data = is_live ? live_value : read_value;
+
+  // A GO waits for the start checks, and a live read without a snapshot of
+  // its channel waits for the context read
+  assign go_take = write_ok && is_start && go_bit;
+  assign snap_take = access && !error && !write_q && is_live && !snap_hit;
+  assign hold = write_q ? (is_start && go_bit) : (is_live && !snap_hit);
+
+  assign held_done = ((state_q == REGS_GO) && go_done) || (state_q == REGS_LIVE);
+  assign held_error = (state_q == REGS_GO) && go_refused;
+  assign held_data = (state_q == REGS_LIVE) ? live_value : '0;
+
+  // Held accesses
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= REGS_IDLE;
-      rsp_valid_q <= 1'b0;
-      rsp_error_q <= 1'b0;
-      rsp_rdata_q <= '0;
       snap_valid_q <= 1'b0;
     end else begin
-      rsp_valid_q <= 1'b0;
       case (state_q)
         REGS_IDLE: begin
-          if (req_valid) begin
-            state_q <= REGS_DECODE;
-          end
-        end
-
-        REGS_DECODE: begin
-          rsp_error_q <= 1'b0;
-          rsp_rdata_q <= '0;
-          if (!mapped || (write_q && (is_status || is_live)) || (write_q && slew_refused)) begin
-            rsp_valid_q <= 1'b1;
-            rsp_error_q <= 1'b1;
-            state_q <= REGS_IDLE;
-          end else if (write_q && is_start) begin
-            if (go_bit == stop_bit) begin
-              rsp_valid_q <= 1'b1;
-              rsp_error_q <= 1'b1;
-              state_q <= REGS_IDLE;
-            end else if (stop_bit) begin
-              rsp_valid_q <= 1'b1;
-              state_q <= REGS_IDLE;
-            end else begin
-              state_q <= REGS_GO;
-            end
-          end else if (write_q && is_commit) begin
-            rsp_valid_q <= 1'b1;
-            rsp_error_q <= (fields == '0) || !channel_running;
-            state_q <= REGS_IDLE;
-          end else if (!write_q && is_live) begin
-            if (snap_hit) begin
-              rsp_valid_q <= 1'b1;
-              rsp_rdata_q <= live_value;
-              state_q <= REGS_IDLE;
-            end else begin
-              state_q <= REGS_SNAP;
-            end
-          end else begin
-            rsp_valid_q <= 1'b1;
-            rsp_rdata_q <= write_q ? '0 : read_value;
-            state_q <= REGS_IDLE;
+          if (go_take) begin
+            state_q <= REGS_GO;
+          end else if (snap_take) begin
+            state_q <= REGS_SNAP;
           end
         end
 
         REGS_GO: begin
           if (go_done) begin
-            rsp_valid_q <= 1'b1;
-            rsp_error_q <= go_refused;
             state_q <= REGS_IDLE;
           end
         end
@@ -345,8 +380,6 @@ module lnt_nco_regs
         end
 
         REGS_LIVE: begin
-          rsp_valid_q <= 1'b1;
-          rsp_rdata_q <= live_value;
           state_q <= REGS_IDLE;
         end
 
@@ -357,18 +390,14 @@ module lnt_nco_regs
     end
   end
 
-  assign rsp_valid = rsp_valid_q;
-  assign rsp_error = rsp_error_q;
-  assign rsp_rdata = rsp_rdata_q;
-
   // Staging registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       staging_q <= '0;
-    end else if ((state_q == REGS_DECODE) && mapped && write_q && is_staging) begin
+    end else if (write_ok && is_staging) begin
       for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
-        if (channel_q == CHAN_W'(c)) begin
-          case (offset_q)
+        if (channel == CHAN_W'(c)) begin
+          case (reg_offset)
             NCO_STG_B1C_PHASE: staging_q[c].b1c_phase <= wdata_q;
             NCO_STG_B1C_FREQ: staging_q[c].b1c_freq <= wdata_q;
             NCO_STG_B1I_PHASE: staging_q[c].b1i_phase <= wdata_q;
@@ -398,21 +427,20 @@ module lnt_nco_regs
   end
 
   // Commands
-  assign stop_valid = (state_q == REGS_DECODE) && mapped && write_q && is_start && stop_bit &&
-      !go_bit;
-  assign stop_channel = channel_q;
+  assign stop_valid = write_ok && is_start && stop_bit;
+  assign stop_channel = channel;
 
   // A GO takes a copy of the staging registers, held until the checks are done
   assign go_valid = state_q == REGS_GO;
-  assign go_channel = channel_q;
+  assign go_channel = channel;
   assign go_staging = staging;
 
-  assign shd_wr_en = (state_q == REGS_DECODE) && mapped && write_q && is_shadow && !slew_refused;
-  assign shd_wr_channel = channel_q;
+  assign shd_wr_en = write_ok && is_shadow;
+  assign shd_wr_channel = channel;
   assign shd_wr_data = wdata_q;
 
   always_comb begin
-    case (offset_q)
+    case (reg_offset)
       NCO_SHD_B1C_FREQ: shd_wr_register = SHD_B1C_FREQ;
       NCO_SHD_B1I_FREQ: shd_wr_register = SHD_B1I_FREQ;
       NCO_SHD_CODE_FREQ: shd_wr_register = SHD_CODE_FREQ;
@@ -423,11 +451,9 @@ module lnt_nco_regs
   end
 
   // A commit for another generation is dropped with an OKAY and counted
-  assign commit_valid = (state_q == REGS_DECODE) && mapped && write_q && is_commit &&
-      (fields != '0) && channel_running && (commit_gen == gen_sel);
-  assign commit_stale = (state_q == REGS_DECODE) && mapped && write_q && is_commit &&
-      (fields != '0) && channel_running && (commit_gen != gen_sel);
-  assign commit_channel = channel_q;
+  assign commit_valid = write_ok && is_commit && (commit_gen == gen_sel);
+  assign commit_stale = write_ok && is_commit && (commit_gen != gen_sel);
+  assign commit_channel = channel;
   assign commit_fields = fields;
 
   // Snapshot read
