@@ -1,5 +1,6 @@
 rtl/chk/lnt_axil_chk.sv
 rtl/chk/lnt_reg_if_chk.sv
+rtl/chk/lnt_reg_slave_chk.sv
 rtl/chk/lnt_reg_counter_chk.sv
 rtl/chk/lnt_fifo_chk.sv
 rtl/chk/lnt_smp_in_chk.sv
@@ -17,6 +18,7 @@ rtl/chk/lnt_dma_chk.sv
 rtl/chk/lnt_chan_seq_handoff_chk.sv
 rtl/chk/lnt_acq_chk.sv
 rtl/chk/lnt_bind.sv
+rtl/chk/lnt_bind_reg_slave.sv
 rtl/chk/lnt_bind_smp.sv
 rtl/chk/lnt_bind_nco.sv
 rtl/chk/lnt_bind_code.sv

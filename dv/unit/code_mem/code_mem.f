@@ -16,7 +16,9 @@ rtl/lnt_code_arb.sv
 rtl/lnt_code_sec.sv
 rtl/lnt_code_mem.sv
 rtl/chk/lnt_reg_if_chk.sv
+rtl/chk/lnt_reg_slave_chk.sv
 rtl/chk/lnt_code_mem_chk.sv
 rtl/chk/lnt_code_prefetch_chk.sv
 rtl/chk/lnt_bind_code.sv
+rtl/chk/lnt_bind_reg_slave.sv
 dv/unit/code_mem/lnt_code_mem_tb.sv
