@@ -269,7 +269,10 @@ instantiated through them.
    * - lnt_reg_if
      - lnt_regs to each unit
      - One register access at a time (address, write data, strobes), answered
-       with read data and an error flag. Each unit decodes its window
+       with read data and an error flag. Each unit decodes its window through
+       the register-slave cell lnt_reg_slave, which applies the shared
+       refusals and answers one cycle after the request, or later for an
+       access that the unit holds (code-SRAM reads, NCO GO and live reads)
    * - lnt_cfg_if
      - lnt_regs to the units
      - Global control bits and the per-channel configuration (mode, N,
