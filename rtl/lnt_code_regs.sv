@@ -21,7 +21,7 @@ module lnt_code_regs
     output logic      [ NUM_SEC_ENTRIES-1:0][ SEC_ADDR_W-1:0] sec_base,
 
     // Status
-    input logic acq_busy,
+    input  logic acq_busy,
     output logic host_waiting,
 
     // Code SRAM access
@@ -242,14 +242,14 @@ module lnt_code_regs
     end
   end
 
-  assign sec_used   = sec_used_q;
+  assign sec_used = sec_used_q;
 
   assign host_waiting = ram_valid_q;
 
   // SRAM access and response
-  assign ram_grant  = ram_code_q ? code_grant : sec_grant;
+  assign ram_grant = ram_code_q ? code_grant : sec_grant;
   assign ram_rvalid = ram_code_q ? code_rvalid : sec_rvalid;
-  assign ram_rdata  = ram_code_q ? code_rdata : sec_rdata;
+  assign ram_rdata = ram_code_q ? code_rdata : sec_rdata;
   assign ram_read_done = (state_q == REG_WAIT_DATA) && ram_rvalid;
 
   always_ff @(posedge clk) begin
@@ -267,7 +267,7 @@ module lnt_code_regs
         REG_IDLE: begin
           if (ram_take) begin
             ram_valid_q <= 1'b1;
-            ram_code_q <= in_code_ram;
+            ram_code_q  <= in_code_ram;
             ram_write_q <= reg_bus.req_write;
             if (!reg_bus.req_write) begin
               state_q <= REG_WAIT_PORT;

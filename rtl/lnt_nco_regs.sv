@@ -451,10 +451,10 @@ module lnt_nco_regs
   end
 
   // A commit for another generation is dropped with an OKAY and counted
-  assign commit_valid = write_ok && is_commit && (commit_gen == gen_sel);
-  assign commit_stale = write_ok && is_commit && (commit_gen != gen_sel);
+  assign commit_valid   = write_ok && is_commit && (commit_gen == gen_sel);
+  assign commit_stale   = write_ok && is_commit && (commit_gen != gen_sel);
   assign commit_channel = channel;
-  assign commit_fields = fields;
+  assign commit_fields  = fields;
 
   // Snapshot read
   always_comb begin

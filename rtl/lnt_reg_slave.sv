@@ -24,11 +24,11 @@ module lnt_reg_slave
     input reg_data_t read_data,
 
     // Held responses and back-pressure
-    input logic      hold       = 1'b0,
-    input logic      stall      = 1'b0,
-    input logic      held_done  = 1'b0,
+    input logic      hold = 1'b0,
+    input logic      stall = 1'b0,
+    input logic      held_done = 1'b0,
     input logic      held_error = 1'b0,
-    input reg_data_t held_data  = '0,
+    input reg_data_t held_data = '0,
 
     output logic                access,
     output logic [OFFSET_W-1:0] offset,
