@@ -459,11 +459,14 @@ elsewhere every symbol edge falls on a dump.
        over two dumps. LATE_UPDATE counts exactly one late update per channel,
        with its status bit and irq, DUMPQ_OVERFLOW stays at zero, nothing more
        counts once the output flows, and every record matches the replay. The
-       specification gives a late update no record flag. Fails, a known
-       issue: LATE_UPDATE reads 2 as expected, but the one-record-per-channel
-       assertions of lnt_disc and lnt_chan_seq fail as the two queued
-       integrations of a channel follow each other, and one channel ends
-       60 Hz off after a 40 Hz handoff (long, make test-long)
+       specification gives a late update no record flag. The two queued
+       integrations of each channel are taken one at a time, which the
+       one-record-per-channel assertions of lnt_disc and lnt_chan_seq and the
+       covers of the hold in lnt_disc's checker show. Fails, a known issue:
+       at seed 1 channel 0's pull-in PLL slips half a cycle nine epochs after
+       its 40 Hz handoff and ends 59.3 Hz off. The same run without the hold
+       slips at the same epoch, so the slip is not caused by the late updates
+       (long, make test-long)
    * - loop_stall
      - The run at -200 Hz with all 24 channels running and AXI stalls of up
        to 800 cycles, no record lost (long, R20)
