@@ -2,9 +2,9 @@
 // rules every window shares, and the response one cycle after the request.
 // The unit supplies which offsets it maps, which are read-only, any refused
 // write value and the read data of the offset in the request. A unit whose
-// access waits on something else raises hold with the access and later
-// held_done with the answer; no request is taken meanwhile, nor while stall is
-// high.
+// access waits on something else raises hold with the access and held_done
+// with the answer later, and the cell takes no request meanwhile or while
+// stall is high.
 module lnt_reg_slave
   import lnt_pkg::*;
 #(
