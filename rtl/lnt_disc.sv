@@ -183,6 +183,10 @@ module lnt_disc
   context_t context_q[NUM_DISC_SLOTS];
   result_t result_q[NUM_DISC_SLOTS];
   angle_t b1i_angle_q[NUM_DISC_SLOTS];
+  logic pilot_valid_q;
+  logic [DISC_SLOT_W-1:0] pilot_slot_q;
+  angle_t pilot_angle_q;
+  angle_t pilot_b1i_q;
   logic [NUM_DISC_SLOTS-1:0][NUM_DONE-1:0] done_q;
   logic [DISC_SLOT_W-1:0] slot;
   context_t head_context;
@@ -540,9 +544,6 @@ module lnt_disc
             result_q[slot].e_pll <= context_q[slot].pll_four_quadrant ?
                 result_angle : result_half_angle;
           end
-          // w(x) keeps bits 30:0 of the angle difference, sign-extended
-          result_q[slot].e_sc_noncoherent <=
-              angle_t'(signed'(31'(b1i_angle_q[slot] - result_angle)));
         end
         OP_DLL: begin
           result_q[slot].dll <= result_ratio;
@@ -557,8 +558,32 @@ module lnt_disc
         end
       endcase
     end
+    // w(x) keeps bits 30:0 of the angle difference, sign-extended
+    if (pilot_valid_q) begin
+      result_q[pilot_slot_q].e_sc_noncoherent <=
+          angle_t'(signed'(31'(pilot_b1i_q - pilot_angle_q)));
+    end
     if (cn0_valid) begin
       result_q[cn0_slot].cn0 <= cn0;
+    end
+  end
+
+  // The slot's B1I angle is selected a cycle before the subtract, because
+  // the select and a 31-bit subtract do not fit in the result cycle. The
+  // pilot's done flag follows the write, so no record leaves without it.
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      pilot_valid_q <= 1'b0;
+    end else begin
+      pilot_valid_q <= result_valid && (result_id.op == OP_PROMPT_PILOT);
+    end
+  end
+
+  always_ff @(posedge clk_core) begin
+    if (result_valid && (result_id.op == OP_PROMPT_PILOT)) begin
+      pilot_slot_q  <= slot;
+      pilot_angle_q <= result_angle;
+      pilot_b1i_q   <= b1i_angle_q[slot];
     end
   end
 
@@ -574,13 +599,15 @@ module lnt_disc
           OP_PROMPT_B1I: done_q[slot][DONE_B1I] <= 1'b1;
           OP_FLL: done_q[slot][DONE_FLL] <= 1'b1;
           OP_FLL_LONG: done_q[slot][DONE_FLL_LONG] <= 1'b1;
-          OP_PROMPT_PILOT: done_q[slot][DONE_PILOT] <= 1'b1;
           OP_DLL: done_q[slot][DONE_DLL] <= 1'b1;
           OP_PLL_METRIC: done_q[slot][DONE_PLL_METRIC] <= 1'b1;
           OP_SC_METRIC: done_q[slot][DONE_SC_METRIC] <= 1'b1;
           default: begin
           end
         endcase
+      end
+      if (pilot_valid_q) begin
+        done_q[pilot_slot_q][DONE_PILOT] <= 1'b1;
       end
       if (cn0_valid) begin
         done_q[cn0_slot][DONE_CN0] <= 1'b1;
