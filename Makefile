@@ -219,11 +219,20 @@ target4-model: $(TARGET4_MODEL)
 # and the 0 Hz rows of target 3 (long, outside CI)
 CARRIER_STUDY := $(DPI_BUILD)/carrier_study
 
+CARRIER_SEARCH := $(DPI_BUILD)/carrier_search
+
 $(CARRIER_STUDY): $(DPI_BUILD)/dv/unit/carrier/carrier_study.o $(filter $(DPI_BUILD)/dv/model/%,$(DPI_OBJ))
 	$(CXX) -pthread -o $@ $^
 
-carrier-study: $(CARRIER_STUDY)
-	@rc=0; $(CARRIER_STUDY) bias || rc=1; \
+$(CARRIER_SEARCH): $(DPI_BUILD)/dv/unit/carrier/carrier_search.o
+	$(CXX) -pthread -o $@ $^
+
+# The search runs first: the best 3-bit tables of each dither shape, and the
+# phase correction of the specified table under each shape
+carrier-study: $(CARRIER_STUDY) $(CARRIER_SEARCH)
+	@rc=0; $(CARRIER_SEARCH) --mirror --window 35 --min-magnitude 1.9 --bound 0.004 --max-loss 0.45 --keep 2 \
+	  --correct 64 || rc=1; \
+	$(CARRIER_STUDY) bias || rc=1; \
 	for cn0 in 40 50; do $(CARRIER_STUDY) loop --cn0 $$cn0 || rc=1; done; exit $$rc
 
 # Mode 1 reacquisition handoffs through the acquisition model: the handoff

@@ -783,9 +783,8 @@ void Track::process(unsigned channel, const SmpOut &sample) {
   replica[kNoise] = (ch.b1i_active ? replica[kB1iP] : 1) * ((x.prbs & 1) ? -1 : 1);
 
   // Carrier wipe-off
-  const uint32_t dither = uint32_t(x.dither) << carrier_wipe_.dither_shift;
-  const unsigned k_c = (uint32_t(x.b1c_phase) + dither) >> 27;
-  const unsigned k_i = (uint32_t(x.b1i_phase) + dither) >> 27;
+  const unsigned k_c = carrier_wipe_.index(uint32_t(x.b1c_phase), x.dither);
+  const unsigned k_i = carrier_wipe_.index(uint32_t(x.b1i_phase), x.dither);
   const int xi = sample.i;
   const int xq = sample.q;
   const int cos_c = carrier_wipe_.cos_values[k_c];

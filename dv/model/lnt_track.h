@@ -118,11 +118,19 @@ struct ChannelConfig {
 };
 
 // Carrier wipe-off table and dither scale: entry k is COS[k] + j SIN[k], and
-// D * 2^dither_shift is added to the phase before the entry index is taken
+// D * 2^dither_shift is added to the phase before the entry index is taken,
+// with a phase correction looked up by phase bits 29:24 in units of 2^19
+constexpr unsigned kCorrectionCells = 64;
+constexpr unsigned kCorrectionLsb = 19;
 struct CarrierWipe {
   std::array<int, kCarrierEntries> cos_values{};
   std::array<int, kCarrierEntries> sin_values{};
   unsigned dither_shift = kDitherShift;
+  std::array<int, kCorrectionCells> correction{};
+  unsigned index(uint32_t phase, uint16_t dither) const {
+    const uint32_t offset = uint32_t(int32_t(correction[(phase >> 24) % kCorrectionCells]) * (int32_t(1) << kCorrectionLsb));
+    return (phase + (uint32_t(dither) << dither_shift) + offset) >> 27;
+  }
 };
 
 // Secondary-code phases in force for a partial sum

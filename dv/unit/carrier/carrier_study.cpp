@@ -70,7 +70,19 @@ lnt::CarrierWipe three_level_table(unsigned shift) {
 constexpr int kDistinct[4][2] = {{3, 0}, {3, 1}, {2, 1}, {3, 2}};
 constexpr int kPairs[4][2] = {{3, 0}, {2, 1}, {3, 1}, {3, 3}};
 constexpr int kQuads[4][2] = {{3, 0}, {3, 1}, {2, 1}, {2, 2}};
-constexpr size_t kProposed = 6;
+// Phase correction of the specified table under its two-step dither, in
+// 2^19 units by phase bits 29:24, from carrier_search --correct
+constexpr std::array<int, lnt::kCorrectionCells> kCorrection = {
+    -1, 0,  1,  3,  6,  8,  12, 13,  8,  1,  -5, -9, -11, -11, -8, -2, -1, -5, -7, -9, -10, -9,
+    -6, -3, 2,  6,  9,  10, 9,  8,   5,  1,  2,  8,  11,  11,  9,  5,  0,  -8, -13, -12, -8, -6,
+    -3, -1, 0,  1,  -1, -5, -7, -9,  -10, -9, -6, -3, 2,   6,   9,  10, 9,  8,  5,   1};
+
+lnt::CarrierWipe corrected(lnt::CarrierWipe wipe, const std::array<int, lnt::kCorrectionCells> &correction) {
+  wipe.correction = correction;
+  return wipe;
+}
+
+constexpr size_t kProposed = 8;
 
 // The first row is the wipe-off the model ships with
 std::vector<Candidate> candidates() {
@@ -83,6 +95,7 @@ std::vector<Candidate> candidates() {
       {"monotone 7-level table, 2 steps", octant_table(kDistinct, 12)},
       {"pair-sum table, dither 2 steps", octant_table(kPairs, 12)},
       {"quad-sum table, dither 4 steps", octant_table(kQuads, 13)},
+      {"specified, phase correction", corrected(lnt::Track::specified_wipe(), kCorrection)},
   };
 }
 
@@ -120,7 +133,7 @@ unsigned distinct_entries(const lnt::CarrierWipe &wipe) {
 // B1I on an all-zero code with its B1I carrier parked at one phase, and the
 // input is a constant real sample, so the prompt is the mean table entry.
 
-constexpr unsigned kSweepRuns = 8;
+constexpr unsigned kSweepRuns = 16;
 constexpr unsigned kSweepPhases = kSweepRuns * lnt::kChannels;
 constexpr uint64_t kSweepStart = 4096;
 constexpr uint64_t kSweepSamples = 40 * 20000;
@@ -192,7 +205,7 @@ void sweep(const lnt::CarrierWipe &wipe, SweepResult &result) {
       Complex sum(0.0, 0.0);
       for (uint64_t n = kSweepStart; n <= last[c]; ++n) {
         if (n >= first[c]) {
-          const unsigned k = uint32_t(sweep_phase(j) + (uint32_t(dither) << wipe.dither_shift)) >> 27;
+          const unsigned k = wipe.index(sweep_phase(j), dither);
           sum += Complex(wipe.cos_values[k], wipe.sin_values[k]);
         }
         dither = uint16_t((dither >> 1) ^ ((dither & 1) ? lnt::kDitherMask : 0));
