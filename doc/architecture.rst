@@ -92,10 +92,10 @@ Carrier tables
 --------------
 
 Sine and cosine are 3-bit signed values (-3 to 3) read from a 32-entry table
-addressed by the top five bits of the carrier phase plus a dither. The
-specification gives the 32 entries. The dither comes from
-a per-channel 16-bit LFSR that is loaded at channel start and stepped once per
-sample of that channel, and it spreads uniformly over two table steps. Both
+addressed by the top five bits of the carrier phase plus a dither and a
+phase correction. The specification gives the 32 entries and the correction.
+The dither comes from a per-channel 16-bit LFSR that is loaded at channel
+start and stepped once per sample of that channel, and it spreads uniformly over two table steps. Both
 carrier NCOs of a channel use the same dither value in a sample. The
 specification gives the LFSR polynomial and seed, and the model does the same.
 
@@ -105,8 +105,11 @@ error smaller than half a table step. With an 8-phase table the B1C carrier
 could settle up to 1/16 cycle off, and since the subcarrier delay is taken from
 twice the carrier phase difference, this is a bias of T_s/8 (about 1.3 m). With a two-step dither a parked carrier
 reads the mean of two neighbouring entries, so the table is chosen for those
-pair means, which lie within 0.7 degree of their angles. The residual bias is
-then below 0.002 cycle (0.004 T_s, 4 cm), for a correlation loss of 0.36 dB.
+pair means, which lie within 0.7 degree of their angles. Between two pair
+means the mean still strays from the phase by up to 0.002 cycle, so a small
+phase correction, looked up by phase bits 29:24, is added beside the dither.
+The residual bias is then below 0.0007 cycle (0.0014 T_s, 1.5 cm), for a
+correlation loss of 0.39 dB.
 The acquisition mixers have no dither and keep the rounded table
 round(3 cos(2 pi (k + 1/2)/32)).
 

@@ -233,14 +233,16 @@ closed-loop tests found in the built design follow in a table of their own.
      - Serious
      - A 32-entry table of 3-bit values chosen for the means of neighbouring
        entries, addressed with a specified per-channel LFSR dither that
-       spreads over two table steps. The model uses the same table and dither.
+       spreads over two table steps and a phase correction looked up by phase
+       bits 29:24. The model uses the same table, dither and correction.
      - zero_doppler (dumps at 0 Hz apparent B1C Doppler bit-exact to the
        model), zero_doppler_loop (make test-long, joint mode in closed loop at
        0 Hz with the carrier started 0.06 cycle off. Its simulator run gives a
        mean combined delay error of -0.004 T_s over the last 50 epochs,
-       against T_s/32) and make carrier-study (parked-carrier bias at most
-       0.002 cycle; the 0 Hz rows of target 3 in closed loop: ratio 1.03 at
-       40 dB-Hz and 1 ms, 1.36 at 50 dB-Hz, against 1.10)
+       against T_s/32, from the RTL before the phase correction) and make
+       carrier-study (parked-carrier bias at most 0.0006 cycle over 384
+       phases; the 0 Hz rows of target 3 in closed loop: ratio 1.054 at
+       40 dB-Hz and 1 ms, 1.054 at 50 dB-Hz and 1 ms, against 1.10)
    * - S2. A B1C pilot E-L spacing of 12/16 chip puts E and L at plus and minus
        3/8 chip, beyond the BOC(1,1) zeros at 1/3 chip. The DLL can then settle
        0.1875 chip from the peak, about 55 m.

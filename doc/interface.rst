@@ -1773,12 +1773,13 @@ Carrier wipe-off
 ----------------
 
 Both carrier NCOs read the same 32-entry table. The entry index is the top five
-bits of the phase plus a dither shared by the two NCOs of the channel:
+bits of the phase plus a dither shared by the two NCOs of the channel and a
+phase correction C, which is looked up by phase bits 29:24:
 
 ::
 
-   k_C = ((Phi_C[31:0] + D * 2^12) mod 2^32) >> 27
-   k_I = ((Phi_I[31:0] + D * 2^12) mod 2^32) >> 27
+   k_C = ((Phi_C[31:0] + D * 2^12 + C[Phi_C[29:24]] * 2^19) mod 2^32) >> 27
+   k_I = ((Phi_I[31:0] + D * 2^12 + C[Phi_I[29:24]] * 2^19) mod 2^32) >> 27
    y   = x * (COS[k] - j SIN[k])  =  (x_I COS[k] + x_Q SIN[k]) + j (x_Q COS[k] - x_I SIN[k])
 
 with the entries below. Each quarter of the table is the one before it turned
@@ -1805,28 +1806,53 @@ the first quarter is symmetric about 45 degrees (``COS[7 - k] = SIN[k]``).
      - 0, 1, 1, 3, 3, 3, 2, 3
      - -3, -2, -3, -3, -3, -1, -1, 0
 
+The correction is a signed value for each 1/256 cycle of a quarter, and it
+repeats every quarter cycle as the table does:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Phi[29:24]
+     - C
+   * - 0-15
+     - -1, 0, 1, 3, 6, 8, 12, 13, 8, 1, -5, -9, -11, -11, -8, -2
+   * - 16-31
+     - -1, -5, -7, -9, -10, -9, -6, -3, 2, 6, 9, 10, 9, 8, 5, 1
+   * - 32-47
+     - 2, 8, 11, 11, 9, 5, 0, -8, -13, -12, -8, -6, -3, -1, 0, 1
+   * - 48-63
+     - -1, -5, -7, -9, -10, -9, -6, -3, 2, 6, 9, 10, 9, 8, 5, 1
+
 The dither spans two table steps (2^28). A carrier parked near 0 Hz apparent
 Doppler therefore reads two neighbouring entries in turn, and the PLL settles
 where their mean lies on the signal. The entries are chosen for those pair
 means rather than one by one: the sum of entries k and k + 1 lies within 0.7
 degree of the angle 2 pi (k + 1) / 32. For example, entries 0 and 1 sum to
 5 + 1j, at 11.3 degrees against 11.25, which is why entries 1 and 2 are out of
-angular order. The mean wipe-off of a parked carrier then follows the carrier
-phase to within 0.002 cycle at any phase, or 0.004 T_s in the subcarrier delay.
-A dither of one step cannot get there with 3-bit entries, because the 7-level
-grid has no point between 0 and 18.4 degrees. With a one-step dither the
-round(3 cos) table pulls a parked carrier by up to 0.027 cycle, and the best
-3-bit table we found by 0.016 cycle.
+angular order. A dither of one step cannot get there with 3-bit entries,
+because the 7-level grid has no point between 0 and 18.4 degrees.
 
-Against an exact wipe-off the table costs 0.36 dB of correlation for a carrier
-that sweeps it: 0.06 dB from the dither span and 0.31 dB from the spread of
-entry magnitudes (``COS[k]^2 + SIN[k]^2`` from 5 to 18). The reported C/N0 is
-lower by the same amount, and ``CN0_SCALE`` can take it back. Entries 3 and 4
-give the largest product, 768, for which the accumulators are sized
-(`Correlators and partial sums`_). The dither also rotates every wipe-off by
-one table step (1/32 cycle) on average. That rotation is common to both
-carriers, so it cancels in the subcarrier delay and only offsets the absolute
-carrier phases. D
+Between two pair means the dithered mean moves along the chord from one to the
+other, and since the pair means differ in length it runs ahead of the phase on
+some chords and behind it on others, by up to 0.002 cycle (0.004 T_s in the
+subcarrier delay). At 50 dB-Hz that is more than the jitter of the delay.
+The correction shifts the dithered read by up to 13/256 of a step in each
+1/256 cycle, so that the mean wipe-off lands on the carrier phase. With it the
+mean follows the phase to within 0.0007 cycle at any phase, and to 0.00014
+cycle RMS over the cycle. The values come from the carrier search of make
+carrier-study, which takes for each 1/256 cycle the value with the smallest
+worst angle error in it.
+
+Against an exact wipe-off the table costs 0.39 dB of correlation for a carrier
+that sweeps it: 0.06 dB from the dither span, 0.31 dB from the spread of entry
+magnitudes (``COS[k]^2 + SIN[k]^2`` from 5 to 18) and 0.03 dB from the
+correction. The reported C/N0 is lower by the same amount, and ``CN0_SCALE``
+can take it back. Entries 3 and 4 give the largest product, 768, for which the
+accumulators are sized (`Correlators and partial sums`_). The dither also
+rotates every wipe-off by one table step (1/32 cycle) on average. That rotation
+is common to both carriers, so it cancels in the subcarrier delay and only
+offsets the absolute carrier phases. D
 is loaded at the channel's start with ``0xACE1 xor (c << 8)``, the start sample
 uses that value, and D steps after each sample as shown above. The B1C wipe-off
 uses k_C and feeds the pilot, BOC(6,1) and data correlators. The B1I wipe-off

@@ -218,10 +218,10 @@ study run from their own make targets, outside CI.
        arithmetic against exact arithmetic. Both are described under Loop
        bandwidth ranges below. A known issue, because 5 of the 12 rows miss
    * - Carrier study (carrier_study)
-     - The carrier table and dither: the parked-carrier bias of each candidate
-       table, and the 0 Hz rows of target 3 through the bit-exact correlator
-       model (make carrier-study). A known issue, because the 50 dB-Hz row is
-       not met
+     - The carrier table, dither and phase correction: the best 3-bit tables
+       and the phase correction for each dither shape, the parked-carrier
+       bias of each candidate through the bit-exact correlator model, and the
+       0 Hz rows of target 3 in closed loop (make carrier-study)
 
 
 Tests
@@ -892,8 +892,11 @@ is met yet.
        200), loopends_unit measures it at 1.018, with the right chip in
        65.0% of the epochs in the RTL and the model alike. The right
        chip in 10,000 of 10,000 epochs. At 0 Hz apparent B1C Doppler the
-       carrier study gives 1.03 to 1.10 at 40 dB-Hz and 1.36 at 50 dB-Hz
-       and 1 ms, against at most 1.10
+       carrier study gives 1.054, 1.044 and 1.017 at 40 dB-Hz and 1, 5 and
+       20 ms, and 1.054 at 50 dB-Hz and 1 ms, against at most 1.10. Its 5 and
+       20 ms rows measure 500 and 150 integrations, and the 20 ms row runs on
+       target 3's coherent profile (10 Hz PLL), because a 30 Hz PLL at 20 ms
+       loses lock in both paths
    * - 4
      - target4_unit (make target4), pullin_unit
      - 200 seeded trials in joint mode at 40 dB-Hz, with a handoff error drawn

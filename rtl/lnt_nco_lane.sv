@@ -70,6 +70,10 @@ module lnt_nco_lane
   localparam logic [CHAN_W-1:0] FIRST_CHANNEL = CHAN_W'(ENGINE * NUM_SLOTS);
   localparam int unsigned CARRIER_SUM_W = PHASE_W - DITHER_SHIFT;
   localparam int unsigned CARRIER_LOW_W = CARRIER_SUM_W - CARRIER_IDX_W;
+  localparam int unsigned CORRECTION_W = 5;
+  localparam int unsigned CORRECTION_PART_W = 6;
+  localparam int unsigned CORRECTION_MSB = CARRIER_SUM_W - 3;
+  localparam int unsigned CORRECTION_SHIFT = 19 - DITHER_SHIFT;
   localparam int unsigned B1I_OFFSET_W = FRAC_W - SPACING_B1I_LSB;
   localparam int unsigned B1C_OFFSET_W = FRAC_W - SPACING_B1C_LSB;
   localparam int unsigned BOC6_W = FRAC_W + 3;
@@ -350,11 +354,62 @@ module lnt_nco_lane
   // The written phases go into force at the start sample
   assign wipe_now = s1_start_q ? phase[s1_slot_q] : s1_context.wipe;
 
+  // Phase correction of the carrier index, in units of 2^19 by phase bits 29:24.
+  // It moves the dithered mean of a parked carrier onto the phase in every 1/256
+  // cycle, where the table's pair means alone leave up to 0.002 cycle. The
+  // values come from the carrier search of make carrier-study.
+  typedef logic signed [CORRECTION_W-1:0] correction_t;
+
+  function automatic correction_t carrier_correction(logic [CORRECTION_PART_W-1:0] part);
+    case (part)
+      6'd7: return 5'sd13;
+      6'd6: return 5'sd12;
+      6'd34, 6'd35: return 5'sd11;
+      6'd27, 6'd59: return 5'sd10;
+      6'd26, 6'd28, 6'd36, 6'd58, 6'd60: return 5'sd9;
+      6'd5, 6'd8, 6'd29, 6'd33, 6'd61: return 5'sd8;
+      6'd4, 6'd25, 6'd57: return 5'sd6;
+      6'd30, 6'd37, 6'd62: return 5'sd5;
+      6'd3: return 5'sd3;
+      6'd24, 6'd32, 6'd56: return 5'sd2;
+      6'd1, 6'd38, 6'd46: return 5'sd0;
+      6'd0, 6'd16, 6'd45, 6'd48: return -5'sd1;
+      6'd15: return -5'sd2;
+      6'd23, 6'd44, 6'd55: return -5'sd3;
+      6'd10, 6'd17, 6'd49: return -5'sd5;
+      6'd22, 6'd43, 6'd54: return -5'sd6;
+      6'd18, 6'd50: return -5'sd7;
+      6'd14, 6'd39, 6'd42: return -5'sd8;
+      6'd11, 6'd19, 6'd21, 6'd51, 6'd53: return -5'sd9;
+      6'd20, 6'd52: return -5'sd10;
+      6'd12, 6'd13: return -5'sd11;
+      6'd41: return -5'sd12;
+      6'd40: return -5'sd13;
+      default: return 5'sd1;
+    endcase
+  endfunction
+
+  function automatic logic [CARRIER_SUM_W-1:0] correction_offset(
+      logic [CORRECTION_PART_W-1:0] part);
+    correction_t correction;
+    correction = carrier_correction(part);
+    return unsigned'(CARRIER_SUM_W'(correction)) << CORRECTION_SHIFT;
+  endfunction
+
+  function automatic logic [CARRIER_IDX_W-1:0] carrier_index(logic [CARRIER_SUM_W-1:0] phase_high,
+                                                             logic [DITHER_W-1:0] dither);
+    logic [CARRIER_SUM_W-1:0] offset;
+    offset = correction_offset(phase_high[CORRECTION_MSB-:CORRECTION_PART_W]);
+    return CARRIER_IDX_W'((phase_high + CARRIER_SUM_W'(dither) + offset) >> CARRIER_LOW_W);
+  endfunction
+
   // Carrier table index with the shared dither
-  assign b1c_carrier = CARRIER_IDX_W'((s1_context.b1c.phase[PHASE_W-1:DITHER_SHIFT] +
-                                       CARRIER_SUM_W'(s1_context.dither)) >> CARRIER_LOW_W);
-  assign b1i_carrier = CARRIER_IDX_W'((s1_context.b1i.phase[PHASE_W-1:DITHER_SHIFT] +
-                                       CARRIER_SUM_W'(s1_context.dither)) >> CARRIER_LOW_W);
+  assign b1c_carrier = carrier_index(
+      s1_context.b1c.phase[PHASE_W-1:DITHER_SHIFT], s1_context.dither
+  );
+  assign b1i_carrier = carrier_index(
+      s1_context.b1i.phase[PHASE_W-1:DITHER_SHIFT], s1_context.dither
+  );
 
   // E and L offsets only touch the top bits of the fraction, so the carry and
   // borrow come from those bits alone

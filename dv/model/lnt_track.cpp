@@ -56,11 +56,19 @@ constexpr std::array<int, kCarrierEntries> kCarrierSin = {0,  1,  1,  3,  3,  3,
                                                          3,  3,  1,  1,  0,  0,  -1, -1, -3, -3, -3,
                                                          -2, -3, -3, -2, -3, -3, -3, -1, -1, 0};
 
+// Specified phase correction, in units of 2^19 by phase bits 29:24. It puts the
+// dithered mean of a parked carrier on the phase at every 1/256 cycle.
+constexpr std::array<int, kCorrectionCells> kCarrierCorrection = {
+    -1, 0,  1,  3,  6,  8,  12, 13, 8,  1,  -5, -9,  -11, -11, -8, -2, -1, -5, -7, -9, -10, -9,
+    -6, -3, 2,  6,  9,  10, 9,  8,  5,  1,  2,  8,   11,  11,  9,  5,  0,  -8, -13, -12, -8, -6,
+    -3, -1, 0,  1,  -1, -5, -7, -9, -10, -9, -6, -3, 2,   6,   9,  10, 9,  8,  5,   1};
+
 CarrierWipe make_specified_wipe() {
   CarrierWipe wipe;
   wipe.cos_values = kCarrierCos;
   wipe.sin_values = kCarrierSin;
   wipe.dither_shift = kDitherShift;
+  wipe.correction = kCarrierCorrection;
   return wipe;
 }
 

@@ -1,4 +1,5 @@
 // Self-test of the correlator path model
+#include <algorithm>
 #include <array>
 #include <cmath>
 #include <complex>
@@ -56,8 +57,18 @@ constexpr int kCos[32] = {3,  2,  3,  3,  3,  1,  1,  0,  0,  -1, -1, -3, -3, -3
 constexpr int kSin[32] = {0, 1,  1,  3,  3,  3,  2,  3,  3,  2,  3,  3,  3,  1,  1,  0,
                           0, -1, -1, -3, -3, -3, -2, -3, -3, -2, -3, -3, -3, -1, -1, 0};
 
-// Carrier dither: D * 2^kDitherShift is added to the phase
+// Carrier dither: D * 2^kDitherShift is added to the phase, and so is the
+// phase correction of phase bits 29:24 in units of 2^19
 constexpr unsigned kDitherShift = 12;
+constexpr int kCorrection[64] = {-1, 0,  1,  3,  6,  8,  12, 13, 8,  1,  -5, -9, -11, -11, -8, -2,
+                                 -1, -5, -7, -9, -10, -9, -6, -3, 2,  6,  9,  10, 9,   8,   5,  1,
+                                 2,  8,  11, 11, 9,  5,  0,  -8, -13, -12, -8, -6, -3, -1, 0,  1,
+                                 -1, -5, -7, -9, -10, -9, -6, -3, 2,  6,  9,  10, 9,   8,   5,  1};
+
+unsigned carrier_index(uint32_t phase, uint32_t dither_offset, bool corrected) {
+  const int correction = corrected ? kCorrection[(phase >> 24) & 63u] : 0;
+  return uint32_t(phase + dither_offset + uint32_t(correction * (1 << 19))) >> 27;
+}
 
 // B1I NH code chips, from the BDS B1I signal definition
 constexpr int kNh[20] = {0, 0, 0, 0, 0, 1, 0, 0, 1, 1, 0, 1, 0, 1, 0, 0, 1, 1, 1, 0};
@@ -78,14 +89,27 @@ Complex to_complex(const lnt::Integration &intg, unsigned k) { return {double(in
 
 // Mean wipe-off of a swept phase. Each table entry covers 1/32 cycle centred on
 // its angle, and the dither adds D * 2^kDitherShift to the phase, which rotates
-// the result back by half the dither span on average.
+// the result back by half the dither span on average. The correction moves the
+// entry edges a little, so the mean is summed over 2^16 phases, each with the
+// share of the dither values that lands on each entry.
 Complex wipe_gain() {
-  Complex table(0.0, 0.0);
-  for (unsigned k = 0; k < 32; ++k) table += Complex(kCos[k], -kSin[k]) * expj((k + 0.5) / 32.0);
-  table *= std::sin(kPi / 32.0) / kPi;
-  Complex dither(0.0, 0.0);
-  for (unsigned d = 1; d < 65536; ++d) dither += expj(-double(d) * double(1u << kDitherShift) / kTwo32);
-  return table * (dither / 65535.0);
+  constexpr uint64_t kDitherValues = 65535;
+  Complex sum(0.0, 0.0);
+  for (uint32_t p = 0; p < 65536; ++p) {
+    const uint32_t phase = p << 16;
+    const uint32_t corrected = phase + uint32_t(kCorrection[(phase >> 24) & 63u] * (1 << 19));
+    // D from 1 to 65535 covers the offsets from 2^12 to 2^28 - 2^12
+    const uint64_t low = uint64_t(corrected) + (uint64_t(1) << kDitherShift);
+    const uint64_t high = uint64_t(corrected) + (kDitherValues << kDitherShift);
+    for (uint64_t edge = low >> 27; edge <= high >> 27; ++edge) {
+      const uint64_t from = std::max(low, edge << 27);
+      const uint64_t to = std::min(high, ((edge + 1) << 27) - 1);
+      const uint64_t count = ((to - from) >> kDitherShift) + 1;
+      const unsigned k = unsigned(edge & 31u);
+      sum += Complex(kCos[k], -kSin[k]) * (double(count) / double(kDitherValues)) * expj(double(phase) / kTwo32);
+    }
+  }
+  return sum / 65536.0;
 }
 
 // Truth of a satellite at constant Doppler
@@ -335,8 +359,8 @@ RefSums reference_sums(const RefSetup &setup, const std::vector<lnt::SmpOut> &sa
 
       const uint32_t phase_c = staging.b1c_phase + uint32_t(m) * staging.b1c_freq;
       const uint32_t phase_i = staging.b1i_phase + uint32_t(m) * staging.b1i_freq;
-      const unsigned k_c = uint32_t(phase_c + (uint32_t(dither) << kDitherShift)) >> 27;
-      const unsigned k_i = uint32_t(phase_i + (uint32_t(dither) << kDitherShift)) >> 27;
+      const unsigned k_c = carrier_index(phase_c, uint32_t(dither) << kDitherShift, true);
+      const unsigned k_i = carrier_index(phase_i, uint32_t(dither) << kDitherShift, true);
       const int64_t xi = samples[n].i;
       const int64_t xq = samples[n].q;
       for (unsigned k = 0; k < 9; ++k) {
@@ -1552,7 +1576,7 @@ struct ParkedMean {
 // Mean prompt of a B1I carrier parked at theta against a constant input, and
 // the mean of the table entry over the dither values of one LFSR period
 ParkedMean parked_mean(const lnt::CarrierWipe *installed, const int (&cos_table)[32], const int (&sin_table)[32],
-                       unsigned shift, double theta) {
+                       unsigned shift, bool corrected, double theta) {
   Track track;
   if (installed) track.set_carrier_wipe(*installed);
   track.write(LNT_CTRL, LNT_CTRL_TRACK_EN);
@@ -1576,7 +1600,7 @@ ParkedMean parked_mean(const lnt::CarrierWipe *installed, const int (&cos_table)
 
   ParkedMean result;
   for (uint32_t d = 1; d < 65536; ++d) {
-    const unsigned k = uint32_t(staging.b1i_phase + (d << shift)) >> 27;
+    const unsigned k = carrier_index(staging.b1i_phase, d << shift, corrected);
     result.expected += Complex(cos_table[k], -sin_table[k]) * double(level);
   }
   result.expected /= 65535.0;
@@ -1602,7 +1626,7 @@ ParkedMean parked_mean(const lnt::CarrierWipe *installed, const int (&cos_table)
 }
 
 void test_dither() {
-  const ParkedMean r = parked_mean(nullptr, kCos, kSin, kDitherShift, 0.395);
+  const ParkedMean r = parked_mean(nullptr, kCos, kSin, kDitherShift, true, 0.395);
   check(std::abs(r.measured - r.expected) < 0.003 * std::abs(r.expected) &&
             std::abs(r.undithered - r.expected) > 0.05 * std::abs(r.expected),
         "dither spreads a parked carrier over the table",
@@ -1631,11 +1655,12 @@ void test_installed_wipe() {
     default_ok = default_ok && fresh.carrier_wipe().cos_values[k] == kCos[k] &&
                  fresh.carrier_wipe().sin_values[k] == kSin[k];
   }
+  for (unsigned c = 0; c < 64; ++c) default_ok = default_ok && fresh.carrier_wipe().correction[c] == kCorrection[c];
   check(default_ok, "a new instance wipes off with the specified table and dither");
 
   const double theta = 0.3;
-  const ParkedMean study = parked_mean(&wipe, kStudyCos, kStudySin, kStudyShift, theta);
-  const ParkedMean specified = parked_mean(nullptr, kCos, kSin, kDitherShift, theta);
+  const ParkedMean study = parked_mean(&wipe, kStudyCos, kStudySin, kStudyShift, false, theta);
+  const ParkedMean specified = parked_mean(nullptr, kCos, kSin, kDitherShift, true, theta);
   check(std::abs(study.measured - study.expected) < 0.003 * std::abs(study.expected) &&
             std::abs(study.measured - specified.measured) > 0.05 * std::abs(study.expected),
         "an installed table and dither scale drive the wipe-off",

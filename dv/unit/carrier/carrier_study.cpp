@@ -70,19 +70,7 @@ lnt::CarrierWipe three_level_table(unsigned shift) {
 constexpr int kDistinct[4][2] = {{3, 0}, {3, 1}, {2, 1}, {3, 2}};
 constexpr int kPairs[4][2] = {{3, 0}, {2, 1}, {3, 1}, {3, 3}};
 constexpr int kQuads[4][2] = {{3, 0}, {3, 1}, {2, 1}, {2, 2}};
-// Phase correction of the specified table under its two-step dither, in
-// 2^19 units by phase bits 29:24, from carrier_search --correct
-constexpr std::array<int, lnt::kCorrectionCells> kCorrection = {
-    -1, 0,  1,  3,  6,  8,  12, 13,  8,  1,  -5, -9, -11, -11, -8, -2, -1, -5, -7, -9, -10, -9,
-    -6, -3, 2,  6,  9,  10, 9,  8,   5,  1,  2,  8,  11,  11,  9,  5,  0,  -8, -13, -12, -8, -6,
-    -3, -1, 0,  1,  -1, -5, -7, -9,  -10, -9, -6, -3, 2,   6,   9,  10, 9,  8,  5,   1};
-
-lnt::CarrierWipe corrected(lnt::CarrierWipe wipe, const std::array<int, lnt::kCorrectionCells> &correction) {
-  wipe.correction = correction;
-  return wipe;
-}
-
-constexpr size_t kProposed = 8;
+constexpr size_t kProposed = 6;
 
 // The first row is the wipe-off the model ships with
 std::vector<Candidate> candidates() {
@@ -93,9 +81,8 @@ std::vector<Candidate> candidates() {
       {"three-level table, dither 4 steps", three_level_table(13)},
       {"monotone 7-level table, 1 step", octant_table(kDistinct, 11)},
       {"monotone 7-level table, 2 steps", octant_table(kDistinct, 12)},
-      {"pair-sum table, dither 2 steps", octant_table(kPairs, 12)},
+      {"pair-sum table, no correction", octant_table(kPairs, 12)},
       {"quad-sum table, dither 4 steps", octant_table(kQuads, 13)},
-      {"specified, phase correction", corrected(lnt::Track::specified_wipe(), kCorrection)},
   };
 }
 
