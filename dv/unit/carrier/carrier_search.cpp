@@ -278,12 +278,12 @@ constexpr unsigned kCellWidth = kSub / kCellsPerStep;
 constexpr unsigned kCells = kQuarter * kCellsPerStep;
 
 Complex corrected_mean(const Quarter &q, const Weights &w, unsigned k, unsigned s, int offset) {
+  // Kept positive by a full cycle, which entry() turns back
   const int position = int(k * kSub + s) + offset + int(4 * kQuarter * kSub);
   const unsigned base = unsigned(position) / kSub;
   const unsigned sub = unsigned(position) % kSub;
   Complex mean(0.0, 0.0);
   for (unsigned j = 0; j < w.span; ++j) mean += w.w[sub][j] * entry(q, base + j);
-  // The base may have moved whole quarters, each a quarter turn
   return mean;
 }
 
