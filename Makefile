@@ -229,16 +229,17 @@ $(CARRIER_SEARCH): $(DPI_BUILD)/dv/unit/carrier/carrier_search.o
 
 # The search runs first: the best 3-bit tables of each dither shape, and the
 # phase correction of the specified table under each shape. The 5 and 20 ms
-# rows run shorter, and the 20 ms row on target 3's coherent profile, because
+# rows run shorter, and the 20 ms rows on target 3's coherent profile, because
 # a 30 Hz PLL at 20 ms loses lock in both paths.
 carrier-study: $(CARRIER_STUDY) $(CARRIER_SEARCH)
 	@rc=0; $(CARRIER_SEARCH) --mirror --window 35 --min-magnitude 1.9 --bound 0.004 --max-loss 0.45 --keep 2 \
 	  --correct 64 || rc=1; \
 	$(CARRIER_STUDY) bias || rc=1; \
 	for cn0 in 40 50; do $(CARRIER_STUDY) loop --cn0 $$cn0 || rc=1; done; \
-	$(CARRIER_STUDY) loop --cn0 40 --epochs 5 --settle 100 --measure 500 || rc=1; \
-	$(CARRIER_STUDY) loop --cn0 40 --epochs 20 --settle 50 --measure 150 --pll 10 --dll 1 --sc 5 || rc=1; \
-	exit $$rc
+	for cn0 in 40 50; do \
+	  $(CARRIER_STUDY) loop --cn0 $$cn0 --epochs 5 --settle 100 --measure 500 || rc=1; \
+	  $(CARRIER_STUDY) loop --cn0 $$cn0 --epochs 20 --settle 50 --measure 150 --pll 10 --dll 1 --sc 5 || rc=1; \
+	done; exit $$rc
 
 # Mode 1 reacquisition handoffs through the acquisition model: the handoff
 # of the acq_reacq run at seed 1 rebuilt from its stimulus, and a sweep of

@@ -893,10 +893,10 @@ is met yet.
        65.0% of the epochs in the RTL and the model alike. The right
        chip in 10,000 of 10,000 epochs. At 0 Hz apparent B1C Doppler the
        carrier study gives 1.054, 1.044 and 1.017 at 40 dB-Hz and 1, 5 and
-       20 ms, and 1.054 at 50 dB-Hz and 1 ms, against at most 1.10. Its 5 and
-       20 ms rows measure 500 and 150 integrations, and the 20 ms row runs on
-       target 3's coherent profile (10 Hz PLL), because a 30 Hz PLL at 20 ms
-       loses lock in both paths
+       20 ms, and 1.054, 1.053 and 1.035 at 50 dB-Hz, against at most 1.10.
+       Its 5 and 20 ms rows measure 500 and 150 integrations, and the 20 ms
+       rows run on target 3's coherent profile (10 Hz PLL), because a 30 Hz
+       PLL at 20 ms loses lock in both paths
    * - 4
      - target4_unit (make target4), pullin_unit
      - 200 seeded trials in joint mode at 40 dB-Hz, with a handoff error drawn
