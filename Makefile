@@ -368,7 +368,7 @@ $(DPI_LIB): $(DPI_OBJ)
 $(DPI_BUILD)/test_%: $(DPI_BUILD)/dv/model/test_%.o $(filter $(DPI_BUILD)/dv/model/%,$(DPI_OBJ))
 	$(CXX) -o $@ $^
 
--include $(wildcard $(DPI_BUILD)/dv/*/*.d)
+-include $(wildcard $(DPI_BUILD)/dv/*/*.d $(DPI_BUILD)/dv/unit/*/*.d)
 
 dpi-lib: $(DPI_LIB)
 
