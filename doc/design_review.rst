@@ -392,3 +392,16 @@ Faults found in closed-loop testing
        withdraws every request.
      - seq_unit, loss_track_off (with four requests queued and 20 pending,
        every channel back in IDLE with no request)
+   * - Integration backlog. With the dump queue's output held, the next
+       queued integration of a channel entered lnt_disc 16 cycles after the
+       one before it, while that one was still in lnt_disc and lnt_chan_seq.
+       It sampled sequencer levels one record old, and both units had two
+       read-modify-write passes of the channel's state in flight.
+     - Serious
+     - lnt_disc starts no integration of a channel that still has a record
+       in lnt_disc or in lnt_chan_seq (seq_busy on the discriminator
+       interface). The held integration waits at the queue head, about 110
+       cycles plus 50 for each loop request ahead.
+     - late_update (make test-long: the one-record-per-channel assertions of
+       both units hold through two held dumps, LATE_UPDATE reads 2),
+       full_load_ci (normal flow unchanged)
