@@ -29,12 +29,12 @@ Every unit of the plan is built and runs at the top level.
 | part | state |
 |---|---|
 | `lnt_smp_in` | built and tested at the top level: async FIFO with the reset flush handshake, 2 to 8-bit two's-complement and sign-magnitude conversion, DC-offset removal, pulse blanking with hold, magnitude histogram, sample index, measurement-epoch flag, time mark |
-| `lnt_regs` | built and tested at the top level: AXI4-Lite slave with a response register per channel (a read runs while a code-SRAM write waits for the port, whose end the code memory signals), register bus to the unit windows, global registers, every interrupt source, loss counters, per-channel configuration with the refused values of the specification. The measurement, acquisition, dump and loop windows answer through one register-slave cell (`lnt_reg_slave`), the others through their own copy of the same block |
-| `lnt_nco` | built and tested at the top level: slot scheduler (10-cycle round, 3 engines of 8 slots), carrier and code NCOs with dither and noise PRBS, contexts in two flop arrays per lane, shadow registers applied at the dump, slews, host and handoff starts, stop and restart with generations, epoch latch banks that refuse and report an epoch while busy, the NCO words and delay residual of each integration |
+| `lnt_regs` | built and tested at the top level: AXI4-Lite slave with a response register per channel (a read runs while a code-SRAM write waits for the port, whose end the code memory signals), register bus to the unit windows, global registers, every interrupt source, loss counters, per-channel configuration with the refused values of the specification. Every unit window answers through one register-slave cell (`lnt_reg_slave`), which decodes the window, applies the shared refusals and answers one cycle after the request, or later for an access the unit holds (code-SRAM reads until their data is back, NCO GO and live reads until the start checks or the context read are done) |
+| `lnt_nco` | built and tested at the top level: slot scheduler (10-cycle round, 3 engines of 8 slots), carrier and code NCOs with dither and noise PRBS, contexts in two flop arrays per lane, shadow registers applied at the dump, slews, host and handoff starts, stop and restart with generations, epoch latch banks that refuse and report an epoch while busy, the NCO words and delay residual of each integration, written at its close into a words array per lane (16 rows of slot and integration parity, in flops) that `lnt_dump` reads, so that only a parity bit rides the slot stream, and a phase correction of the carrier table index that moves the dithered mean of a parked carrier onto its phase |
 | `lnt_code_mem` | built, tested at the top level and by its own unit testbench: code and secondary SRAMs, code tables, 72 prefetch buffers, SRAM port arbitration with a bounded host wait, acquisition and secondary chip ports |
-| `lnt_corr` | built and tested at the top level: three engines of nine complex correlators, 32-entry carrier table chosen for its two-step dither, partial-sum FIFOs |
-| `lnt_dump` | built and tested at the top level: secondary-code wipe-off, integration of N epochs on the NCO's last flag, FLL cross and dot sums over early, prompt and late, B1I and B1C data symbols, dump queue with its fork to the discriminators and the dump records |
-| `lnt_disc` | built, tested by the loop-path and FLL testbenches and at the top level: one pipelined CORDIC with each iteration over two stages, every discriminator of the specification including the one-epoch FLL, C/N0 and lock metrics (the subcarrier metric against the PLL prompt's signal power), a record issued every 16 cycles and 100 cycles through |
+| `lnt_corr` | built and tested at the top level: three engines of nine complex correlators, 32-entry carrier table chosen for its two-step dither (indexed with the NCO's phase correction), partial-sum FIFOs |
+| `lnt_dump` | built and tested at the top level: secondary-code wipe-off, integration of N epochs on the NCO's last flag, FLL cross and dot sums over early, prompt and late, B1I and B1C data symbols, dump queue with its fork to the discriminators and the dump records, and the NCO words of each integration read at its close |
+| `lnt_disc` | built, tested by the loop-path and FLL testbenches and at the top level: one pipelined CORDIC with each iteration over two stages, every discriminator of the specification including the one-epoch FLL, C/N0 and lock metrics (the subcarrier metric against the PLL prompt's signal power), a record issued every 16 cycles and 100 cycles through; an integration of a channel that still has a record in lnt_disc or lnt_chan_seq waits at the head of the dump queue, so a channel's integrations are handled one at a time |
 | `lnt_chan_seq` | built, tested by its own unit testbench, the loop-path testbench and at the top level: every state (HANDOFF, PULL_IN with its frequency-pull phase, PLL_LOCK, SC_ENABLE, AMBIGUITY, COHERENT, FALLBACK, REACQ), B1I NH bit sync, pilot polarity, commands, events, acquisition requests and the handoff arithmetic |
 | `lnt_loop` | built, tested by the loop-path testbench (words bit-exact to the integer reference in all modes) and at the top level: microcoded FLL-aided PLL, DLL, subcarrier branch, FREQ, PULLIN, LOCK and COHERENT profiles, rounds of pull-in code correction, the word formation of the five modes, 47 to 50 cycles per update |
 | `lnt_meas` | built and tested at the top level: latch-bank copy, combined delay, measurement records, epoch overruns |
