@@ -144,7 +144,7 @@ test's own code changed after its run, the row says so.
 | formal: the slot scheduler's start write proved without a depth bound by PDR (98 s), and its delivery (once per channel per sample, the start sample, the record generation) by k-induction with six strengthening invariants, each asserted (56 s); both in CI | `make formal` |
 | 36 mutant rows, three for every unit, all in CI. M020 and M031 proved equivalent with the Yosys equivalence passes and M010 by k-induction in its own harness, so no row is waived without a proof. M036 once ended on its wall-clock limit while its faults flooded the log; a top-level test now ends at its 30th error, and the row is killed at core cycle 280,906 of dma_resp_err | `make mutants`, `make mutants-prove` |
 | line and branch coverage per unit, over six of the seven unit benches (pullin_unit fails as listed and writes no data) and 20 of the 47 top-level tests of make test (the other 27 did not run for lack of time): every unit at 94.5% to 100% of lines and 90.8% to 100% of branches with the excluded points left out, and 74.7% (lnt_disc) to 100% raw; 47 unhit lines and branches in the register windows and lnt_dma have no reason, each aimed at by a run left out. 103 of 148 cover points hit, every sequencer state and transition among them, and 20 unhit without a reason, so the target fails | `make coverage` |
-| full-size synthesis at the ASAP7 slow corner, two runs with the same netlist: 889,721 cells (222,798 registers, 38 fakeram7_2048x39, 64 fakeregfile_128x64), 277,128 um2 (standard cells 132,069 um2); clk_core misses 400 MHz by 76 ps at ideal clocks (18 endpoints) with 150 endpoints under the 100 ps margin; clk_smp meets with 2,320 ps to spare; the NCO lanes' read-known flag has 1,436.5 ps of slack; built for 2,300 ps and timed against the 2,500 ps SDC | `make synth` |
+| full-size synthesis at the ASAP7 slow corner, one run of this tree: 899,728 cells (223,543 registers, 38 fakeram7_2048x39, 64 fakeregfile_128x64), 277,557 um2 (standard cells 132,498 um2); clk_core misses 400 MHz by 73.1 ps at ideal clocks (7 endpoints, total negative slack -173 ps) with 137 endpoints under the 100 ps margin; clk_smp meets with 2,320 ps to spare; the NCO lanes' read-known flag has 1,418.7 ps of slack; no array of over 4,096 bits in flops; built for 2,300 ps and timed against the 2,500 ps SDC. Two runs of one tree gave the same netlist in the last two rounds, so one run was made here. The branches of this round, each synthesized alone, gave -80.1 ps and -25.1 ps | `make synth` |
 | layout of five units at 400 MHz and 40 MHz: every net routed, 0 DRC violations, no negative setup or hold slack at WC or BC, each routed netlist proved equivalent to its RTL; worst clk_core setup WC 27.2 ps (lnt_meas), hold BC 6.9 ps (lnt_dma) | `make pnr` |
 | the synthesized lnt_top from unknown state: every control output known out of reset, and the AXI4-Lite test passes | `make gate-sim` |
 | synthesis lint of `lnt_top`: 0 errors, 0 warnings; lint clean on both RAM views, every waiver with a reason; the macro view of the RAM wrappers matches the flop model | `make elab`, `make lint`, `make ram-views` |
@@ -158,7 +158,7 @@ test's own code changed after its run, the row says so.
 | Target 3 is not met in two rows: at 30 dB-Hz and 1 ms, and at 0 Hz apparent Doppler and 50 dB-Hz (ratio 1.36) | on target 3's settings the 1 ms lock metrics stay under their thresholds for over SEQ_LOSS_COUNT epochs and the channel goes to REACQ. A loss count of 200 holds COHERENT and meets the ratio, but the 1 Hz DLL's code jitter leaves the wrong subcarrier chip in about a third of the epochs. The second row needs about 0.0005 cycle less table bias than any 3-bit table with a uniform dither reached |
 | Five of the twelve loop-end rows are missed (`make loop-ends`, `loopends_unit`): a 40 Hz PLL at 20 ms, the second-order FLL on e_f at 20 ms at 1 and 20 Hz, and a 20 Hz FLL at 1 ms lose lock, in the RTL and the floating-point model alike; a 0.05 Hz DLL at 1 ms holds COHERENT with 1.206 of the model's code jitter | a 40 Hz PLL at 20 ms has B T = 0.8, past the stability of the discrete loop. e_f is formed over half-epochs whatever N is, so its noise moves the carrier word more than a 10 Hz PLL holds, and at 20 ms e_fl is not formed. The loop reference rounds the carrier aiding and the DLL word apart, the floating-point model rounds their sum; the bench's code error of about 0.02 tick was not traced further |
 | A switch from a third-order LOCK profile to a 1 Hz PLL in the COHERENT profile loses lock within 300 epochs at 40 dB-Hz, in the RTL and the model alike | the frequency-rate state keeps the noise of the wide loop; the loop-end rows lock on a second-order PLL for that reason |
-| The core clock misses 400 MHz by 76 ps at ideal clocks (18 endpoints), and 150 endpoints have under 100 ps of slack, the margin held against the variation between runs (`make synth`) | lnt_disc_lock's smoothing chain (a four-way select of the held state in front of a 33-bit add, -76 ps, and the noise add behind a slot-indexed read, -31 ps), lnt_dump_sum's state accumulation (register-file read, row select and word add in one stage, -63 ps) and one dump FLL sum (-6 ps). The CORDIC iterations over two stages and the longer dump FLL pipeline removed the earlier failing groups; the new subcarrier metric's select and the dump state read took their place. Registering the select a stage earlier and the read data would fix them, but change RTL that was frozen for the long tests |
+| The core clock misses 400 MHz by 73.1 ps at ideal clocks (7 endpoints), and 137 endpoints have under 100 ps of slack, the margin held against the variation between runs (`make synth`). This was the second round of restructuring for the core clock, so the miss is listed and not chased further | the failing groups are lnt_dump_sum's three-term FLL sums in stage E (cross -73.1 ps, dot -38.6 ps), which adding two of the terms a stage earlier would fix, and lnt_acq's alignment delta (-22.2 ps). The round removed the earlier groups: lnt_disc_lock's smoothing chain (now at least 285 ps), the dump state accumulation (register-file read registered before the add), the dump FLL products (5-bit pieces, carry-select join) and the slot select of the B1I angle in lnt_disc. Between the round's branches the worst group moved between lnt_disc, lnt_chan_seq's ambiguity sum (-64 ps in one run), lnt_dump_sum and lnt_acq's queue (-25 ps in another), which is the run-to-run variation of changed logic |
 | Synthesis slack varies by about 100 ps between runs of changed logic | two runs of one tree give the same netlist, but a path untouched by a change has moved from 326 to -73 ps between runs with changes elsewhere |
 | SEQ_SC_LOCK_THR cannot hold a channel out of subcarrier lock | the metric Jbar / (Pbar - Nbar) is about 1.17 with B1I as strong as B1C and saturates at 32767, which meets the largest threshold. joint_fallback therefore loses the subcarrier by B1I power drops. A metric in 1/16384 units would leave room above it |
 | late_update fails: with lnt_dump's integration output held over two dumps, LATE_UPDATE counts 2 as expected, but the one-record-per-channel assertions of lnt_disc and lnt_chan_seq fail when a channel's two queued integrations follow each other, and one channel ends 60 Hz off | the dump queue allows 32 integrations and a late update needs a backlog, but lnt_disc and lnt_chan_seq assume one integration of a channel in flight; the specification does not state that limit. Not fixed |
