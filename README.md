@@ -168,12 +168,11 @@ test's own code changed after its run, the row says so.
 | Joint mode at plus or minus 49.9 kHz is tested in PULL_IN only, and CHIP_UNDERRUN is not raised at the top level | reaching COHERENT takes about 60 epochs, past the length of joint_doppler_ends; the refill of the prefetch buffers has the SRAM port first, so no event at the ports causes an underrun, and the code memory's own bench raises it |
 | B1C data symbol records do not appear in full_load | the specification forms them in mode 4 only, and full_load runs every channel in joint mode |
 | psum_loss reaches the partial-sum loss path only by holding lnt_dump's outputs from the testbench | the dump queue drops integrations rather than hold lnt_dump back, and the record path drops records rather than hold the queue, so no port stall reaches the FIFOs |
-| The code memory and NCO windows keep their own copies of the register-bus response | the code memory's held write and the NCO's staging answer differently from the register-slave cell |
 | CI takes about 100 minutes on 2 cores, at the limit of 100, and 45 minutes on six cores beside a long simulation, over the 30 minutes asked of 8 cores (`.ci/run`) | the longest chain is psum_loss followed by mutant M015 on it (7.4 million core cycles each). The Makefile names them first, but the mutant row waits for its test, and the test started only after most of make test, so the chain ends the run. The Verilator builds of the top level and seven unit benches, 47 top-level runs and the other 35 mutant rows make up the rest |
 | make target3, make target4 and make carrier-study were not rerun on this tree | this tree changes lnt_disc (a longer CORDIC and the subcarrier metric) and lnt_chan_seq; their figures above are from the RTL before it |
 | Detection at 35 dB-Hz from one 4 ms snapshot is not reliable, so acq_unit asserts detection at 45 dB-Hz and checks 35 dB-Hz bit for bit only; a LOOP_F_TICK change during a search and a cancel in the last cycles of a replay are not covered | the peak and the second peak are about equal at 35 dB-Hz in the model |
 | The acquisition replica advances at most one hypothesis per group, so LOOP_F_TICK must stay below 429,496,730 (about twice the nominal rate) | the specified replay formula allows more |
-| The NCO words of each integration ride the slot stream, the partial-sum FIFOs and the dump pipeline, about 16,000 flop bits, and the NCO contexts sit in flops | a 24-entry RAM written by `lnt_nco` at each dump and read by `lnt_dump` would save most of the first; the platform has no shallower register-file macro |
-| Each engine's partial-sum FIFO is several thousand bits of flops, above the 4,096-bit line for flops | an 8-deep FIFO would leave a 128-row register-file macro mostly empty |
+| The NCO words array saved only 130 registers (`make synth` of its branch: 222,668 against 222,798), and the NCO contexts sit in flops | the words no longer ride the slot stream, the partial-sum FIFOs and the dump pipeline, but the three words arrays (16 rows of 247 bits each, 3,952 bits) are under the 4,096-bit line and so are flops too; the platform has no register-file macro shallower than 128 rows |
+| Each engine's partial-sum FIFO holds 8 entries of 519 bits (4,152 bits) in flops, 56 bits over the 4,096-bit line (it was 6,120 bits with the NCO words). The synthesis summary's count of arrays in flops over 4,096 bits reads 0 because the FIFO is a packed vector | the entry holds the channel, generation, epoch, flags, wipe phases, parity and 18 sums of 27 bits; a slot number instead of the channel saves 2 bits only, and an 8-deep FIFO would leave a 128-row register-file macro mostly empty |
 | A loop write landing in the cycle that a dump closes, and a B1I bit transition mid-integration in automatic operation, have no top-level test | the loop cannot be aimed at one cycle from the testbench, and the bit grid keeps automatic integrations on bit edges; bit_edge covers the transition in manual operation |
 | The `one` tests of make test and the long tests are not run in Verilator, and neither are the Verilator runs of `make test-long-full` | each takes Verilator about two and a half times as long as the simulator |
