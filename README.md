@@ -173,6 +173,6 @@ test's own code changed after its run, the row says so.
 | Detection at 35 dB-Hz from one 4 ms snapshot is not reliable, so acq_unit asserts detection at 45 dB-Hz and checks 35 dB-Hz bit for bit only; a LOOP_F_TICK change during a search and a cancel in the last cycles of a replay are not covered | the peak and the second peak are about equal at 35 dB-Hz in the model |
 | The acquisition replica advances at most one hypothesis per group, so LOOP_F_TICK must stay below 429,496,730 (about twice the nominal rate) | the specified replay formula allows more |
 | The NCO words array saved only 130 registers (`make synth` of its branch: 222,668 against 222,798), and the NCO contexts sit in flops | the words no longer ride the slot stream, the partial-sum FIFOs and the dump pipeline, but the three words arrays (16 rows of 247 bits each, 3,952 bits) are under the 4,096-bit line and so are flops too; the platform has no register-file macro shallower than 128 rows |
-| Each engine's partial-sum FIFO holds 8 entries of 519 bits (4,152 bits) in flops, 56 bits over the 4,096-bit line (it was 6,120 bits with the NCO words). The synthesis summary's count of arrays in flops over 4,096 bits reads 0 because the FIFO is a packed vector | the entry holds the channel, generation, epoch, flags, wipe phases, parity and 18 sums of 27 bits; a slot number instead of the channel saves 2 bits only, and an 8-deep FIFO would leave a 128-row register-file macro mostly empty |
+| Each engine's partial-sum FIFO holds 8 entries of 519 bits (4,152 bits) in flops, 56 bits over the 4,096-bit line (it was 6,120 bits with the NCO words). The synthesis summary's count of arrays in flops over 4,096 bits reads 0 because the FIFO is a packed vector | the entry holds the channel, generation, epoch, flags, wipe phases, parity (51 bits) and 18 sums of 26 bits; a slot number instead of the channel saves 2 bits only, and an 8-deep FIFO would leave a 128-row register-file macro mostly empty |
 | A loop write landing in the cycle that a dump closes, and a B1I bit transition mid-integration in automatic operation, have no top-level test | the loop cannot be aimed at one cycle from the testbench, and the bit grid keeps automatic integrations on bit edges; bit_edge covers the transition in manual operation |
 | The `one` tests of make test and the long tests are not run in Verilator, and neither are the Verilator runs of `make test-long-full` | each takes Verilator about two and a half times as long as the simulator |
