@@ -34,6 +34,11 @@ constexpr unsigned kCoherentEpochs = 10;
 constexpr uint64_t kMaxEpochs = 40;
 constexpr double kDelayLimitTs = 0.25;
 
+// The wipe-off table read under its two-step dither lies 1/32 cycle ahead of
+// the NCO phase on average, and the staged phases leave that out, so each
+// replica starts 0.05 + 1/32 cycle ahead of its carrier
+constexpr double kTableLeadCycles = 1.0 / 32.0;
+
 struct Bandwidths {
   double pull_pll_hz = 40.0;
   double pull_fll_hz = 15.0;
@@ -331,8 +336,8 @@ LNT_TEST(joint_doppler_ends_coherent, 30000000) {
       edges.push_back(double(n - run.start) / lnt::kSampleRate);
     }
     const double rate = run.sign * kB1cRateHzS;
-    const std::vector<double> words = noise_free_words(bw, rate, run.sign * kDopplerErrorHz, kCarrierErrorCycles,
-                                                       kDwellPullin, edges);
+    const std::vector<double> words = noise_free_words(bw, rate, run.sign * kDopplerErrorHz,
+                                                       kCarrierErrorCycles + kTableLeadCycles, kDwellPullin, edges);
     const auto predicted = [&](uint64_t index) {
       const double t = double(index - run.start) / lnt::kSampleRate;
       const size_t k = std::upper_bound(edges.begin(), edges.end(), t) - edges.begin() - 1;
@@ -342,8 +347,22 @@ LNT_TEST(joint_doppler_ends_coherent, 30000000) {
     unsigned coherent = 0;
     double worst_delay = 0.0;
     double worst_freq = 0.0;
+    // Prompt angles of the first integrations, two-quadrant, in cycles
+    const std::vector<lnt::DumpRecord> &dumps = h.replay.dumps(c);
+    for (size_t i = 0; i < dumps.size() && i < 6; ++i) {
+      const lnt::DumpRecord &d = dumps[i];
+      const auto angle = [](double re, double im) { return re == 0.0 ? 0.0 : std::atan(im / re) / (2.0 * M_PI); };
+      note("channel %u dump %zu epoch %u: B1I prompt %.4f cycle, pilot prompt %.4f cycle", c, i, d.header.epoch,
+           angle(d.re[lnt::kB1iP], d.im[lnt::kB1iP]), angle(d.re[lnt::kPilotP], d.im[lnt::kPilotP]));
+    }
     for (const lnt::MeasRecord &record : records) {
       const std::string what = lnt::describe(record);
+      if (record.index >= run.start) {
+        const TruthError e = truth_error(h, record, run.satellite);
+        note("channel %u record at %.2f epochs: state %u, carrier %.2f Hz off (noise-free loop %.2f Hz), code %.4f tick",
+             c, double(record.index - run.start) / kEpochSampleCount, record.state, e.freq_hz,
+             predicted(record.index), e.code_ticks);
+      }
       if (record.state < previous) error("%s: state %u after state %u", what.c_str(), record.state, previous);
       previous = record.state;
       if (record.comb_valid != (record.state == kStateCoherent)) {
