@@ -87,11 +87,12 @@ machine.
      - Record formats and ring behaviour
      - Exists
 
-The model carries seven self-tests (test_model, test_track, test_loop_model,
-test_seq_model, test_records, test_acq_model and test_joint_start), which make
-test runs first. They check the synthesizer's component powers, the B1I
-frequency and the noise level, compare conversion results with hand-worked
-values, exercise the DC removal, blanking and histogram rules, the correlator
+The model carries nine self-tests (test_model, test_track, test_loop_model,
+test_seq_model, test_records, test_acq_model, test_joint_start,
+test_lock_model and test_doppler_ramp), which make test runs first. They
+check the synthesizer's component powers, the B1I frequency and the noise
+level, compare conversion results with hand-worked values, exercise the DC
+removal, blanking and histogram rules, the correlator
 path, the loops, the sequencer reference, the record formatter with the
 combined delay, and the acquisition model's peak rules, and print their pass
 and fail counts. test_joint_start runs the reference channel in mode 5 from
@@ -100,6 +101,23 @@ error up to twice the test's, and requires every start to reach the test's
 end within its 30 epochs with the combined delay within T_s/4 of the signal.
 The reference channel has no pilot check, so the study times the pilot
 confirmation from the lock declaration, as the specification gives it.
+
+test_doppler_ramp runs the reference channel in modes 5 and 1 at +49.9 kHz
+and -49.9 kHz, moving outward at 300 Hz/s, on the dwells and profiles of
+joint_coherent_fast with handoff errors drawn up to the test's, 50 starts at
+each end, and requires every start to hold COHERENT (mode 5) or PLL lock
+(mode 1) to epoch 300, with the combined delay within T_s/4 of the signal.
+It fails and is a known issue: 3, 0, 2 and 0 of 50 starts hold, and the
+others lose carrier lock from epoch 68 on. The pull-in profile has PLL_K3 = 0
+and FLL_K2 = 0, so the acceleration state is zero when PLL_LOCK begins and
+the ramp reaches the 30 Hz third-order lock PLL as a step of acceleration.
+That loop's complex poles are damped by only about 0.2 (the roots of
+s^3 + 2.4 s^2 + 1.1 s + 1), and the phase error swings to about 0.13 cycle,
+where the PLL lock metric, cos(4 pi phi), stays below 0.4 for longer than
+SEQ_LOSS_COUNT. The command line takes another rate and lock PLL bandwidth:
+at 100 Hz/s, or with a 40 Hz lock PLL at 300 Hz/s, 50 of 50 starts hold in
+every case (carrier error at most 0.084 cycle and combined delay at most
+0.138 T_s with the 40 Hz PLL).
 
 
 Testbench
@@ -440,9 +458,21 @@ elsewhere every symbol edge falls on a dump.
        (R14) (long, make test-long)
    * - b1i_doppler_ends
      - Legacy B1I at +49.9 kHz and -49.9 kHz apparent Doppler, each moving
-       outward at 300 Hz/s (about 6 g), tracked for 14 epochs in PULL_IN from
+       outward at 300 Hz/s (about 6 g), tracked for 60 epochs in PULL_IN from
        handoffs 40 Hz and 0.1 tick off, with the checks of spacing_track
-       (long, make test-long)
+       except the carrier bound. A 40 Hz handoff error lies outside the
+       17 Hz lock-in range of the 40 Hz pull-in PLL, so the first-order FLL
+       (25 ms) pulls it in while the word carries up to 27 Hz of the PLL's
+       proportional swing. After 14 epochs the error therefore depends on the
+       start's carrier phase and may exceed the handoff error (in 400 starts
+       of the reference channel up to 54 Hz, and beyond the 36.8 Hz bound
+       of spacing_track in 8 and 11 of 200 at the two ends). The run
+       therefore lasts until the PLL has caught, where a phase-locked
+       second-order PLL follows the ramp with no frequency error. The last record must then lie within 5 sigma
+       of the pull-in loop's word noise at 55 dB-Hz (12.0 Hz), which the test
+       computes from the loop equations and the discriminator noise. At 14
+       epochs seed 1 ended 25.0 and -35.0 Hz off, inside the 36.8 Hz bound
+       of spacing_track that the test used then (long, make test-long)
    * - joint_doppler_ends
      - Joint mode at +49.9 kHz and -49.9 kHz apparent B1C Doppler, the carrier
        its loop controls (B1I at 109/110 of that, 49.45 kHz), each moving
@@ -453,7 +483,33 @@ elsewhere every symbol edge falls on a dump.
        branch open, so the pilot PLL, the subcarrier loop and COHERENT are not
        run at these Doppler values. At seed 1 in the simulator the last records
        are 3.39 Hz and -0.0284 tick off (+49.9 kHz) and -4.61 Hz and 0.0148
-       tick off (-49.9 kHz), 5.94 million core cycles (long, make test-long)
+       tick off (-49.9 kHz), 5.94 million core cycles (long, make test-long).
+       Its carrier bound of 92% of the handoff error has the weakness that
+       b1i_doppler_ends had at 14 epochs: the reference channel of the model
+       on this stimulus ends beyond 36.8 Hz in 7 and 9 of 200 starts at the
+       two ends (up to 57 Hz), and within 8.1 Hz of the signal at 60 epochs
+   * - joint_doppler_ends_coherent
+     - The channels of joint_doppler_ends on the handoff errors, dwells and
+       profiles of joint_coherent_fast (2 Hz, 0.005 tick, both carrier
+       phases 0.05 cycle off, a 3-epoch pull-in, the other dwells 1 epoch),
+       60 dB-Hz. Both must pass PULL_IN, PLL_LOCK, SC_ENABLE and AMBIGUITY to
+       COHERENT within 40 epochs and hold it for 10 epochs with the pilot
+       polarity confirmed. Every dump and measurement record matches the
+       replay, the states follow in order, every loss counter, LATE_UPDATE
+       and STALE_DROP read 0, no loss event is raised, and each record in
+       COHERENT has the combined delay within T_s/4 of the signal's code
+       delay. The carrier error of each record in COHERENT must lie within
+       6 sigma of the lock PLL's word noise (2.77 Hz, P_C taken at 57 dB-Hz)
+       of a noise-free run of the specification's carrier loop from the same
+       start. The ramp reaches the third-order lock loop as a step of
+       acceleration, so the error is a transient of several hertz, not noise.
+       The replica starts 0.081 cycle ahead of each carrier, not 0.05, because
+       the wipe-off table under its dither reads 1/32 cycle ahead of the NCO
+       phase and the staged phases leave that out. The code error at the end
+       must lie within the handoff error plus 6 sigma of the pull-in DLL's
+       jitter (0.0145 tick). The run ends about 16 epochs after the start,
+       long before the loss of lock that test_doppler_ramp shows on these
+       profiles (long, make test-long)
    * - late_update
      - Two pilot channels in closed loop with the integration output held
        over two dumps. LATE_UPDATE counts exactly one late update per channel,
