@@ -509,7 +509,15 @@ elsewhere every symbol edge falls on a dump.
        must lie within the handoff error plus 6 sigma of the pull-in DLL's
        jitter (0.0145 tick). The run ends about 16 epochs after the start,
        long before the loss of lock that test_doppler_ramp shows on these
-       profiles (long, make test-long)
+       profiles. Passes at seeds 1 and 2 in the simulator: both channels
+       enter COHERENT 5.96 and 5.46 epochs after the start and the run ends
+       after 16.0 and 15.5 epochs, with 12 or 13 records in COHERENT per
+       channel, the combined delay within 0.0092 T_s of the signal and the
+       carrier within 2.01 Hz of the noise-free loop. The last records are
+       -5.68 Hz (noise-free loop -5.05 Hz) and 0.0041 tick off at +49.9 kHz
+       and 0.49 Hz and -0.0045 tick off at -49.9 kHz at seed 1, -4.70 Hz and
+       0.0045 tick and -0.74 Hz and -0.0049 tick at seed 2, 6.93 and 6.73
+       million core cycles (long, make test-long)
    * - late_update
      - Two pilot channels in closed loop with the integration output held
        over two dumps. LATE_UPDATE counts exactly one late update per channel,
