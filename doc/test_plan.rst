@@ -472,7 +472,16 @@ elsewhere every symbol edge falls on a dump.
        of the pull-in loop's word noise at 55 dB-Hz (12.0 Hz), which the test
        computes from the loop equations and the discriminator noise. At 14
        epochs seed 1 ended 25.0 and -35.0 Hz off, inside the 36.8 Hz bound
-       of spacing_track that the test used then (long, make test-long)
+       of spacing_track that the test used then. The 60-epoch run of seed 1
+       shows why: the -49.9 kHz channel was 0.3 Hz off at 8.9 epochs when its
+       two-quadrant PLL slipped half a cycle, the wrap of e_p from +1/4 to
+       -1/4 moved the word by K1/2 = 53 Hz to -52 Hz, and the FLL took it
+       back to -14 Hz by 17.9 epochs, where PLL_LOCKED set. The +49.9 kHz
+       channel slipped the same way at 6.9 epochs (57 Hz). Passes at seed 1
+       in the simulator: the last records are -3.86 Hz and -0.0027 tick off
+       (+49.9 kHz) and 1.84 Hz and 0.0005 tick off (-49.9 kHz), and after
+       PLL_LOCKED set the word wandered by up to 9.4 Hz, 3.9 times the
+       computed noise, 24.3 million core cycles (long, make test-long)
    * - joint_doppler_ends
      - Joint mode at +49.9 kHz and -49.9 kHz apparent B1C Doppler, the carrier
        its loop controls (B1I at 109/110 of that, 49.45 kHz), each moving
