@@ -3,7 +3,7 @@
 #include <cinttypes>
 #include <cmath>
 
-#include "lnt_tb_test_track_steps.h"
+#include "lnt_tb_test_doppler_ends.h"
 
 namespace lnt_tb {
 
@@ -153,12 +153,18 @@ double dll_sigma_chips(double cn0_dbhz, double bandwidth_hz, double d) {
 // Mode 5 at +49.9 kHz and -49.9 kHz apparent B1C Doppler, the carrier its
 // loop controls, each moving outward at 300 Hz/s as in b1i_doppler_ends. The
 // B1I carrier, which PULL_IN tracks on its prompt, then sits at 109/110 of
-// that less the subcarrier.
-LNT_TEST(joint_doppler_ends, 10000000) {
+// that less the subcarrier. PULL_IN runs the carrier loop of b1i_doppler_ends
+// on the B1I prompt, so the run lasts 60 epochs for the same reason, and the
+// bound on the B1C word is that test's, scaled by 110/109 (the reference
+// channel of the model on this stimulus was within 8.1 Hz at epoch 60 in 400
+// of 400 starts).
+LNT_TEST(joint_doppler_ends, 40000000) {
+  constexpr double kCn0 = 55.0;
+  constexpr double kHandoffErrorHz = 40.0;
   LoopHarness h(tb);
   std::vector<lnt::SatelliteParams> satellites;
   for (int sign : {1, -1}) {
-    lnt::SatelliteParams satellite = random_satellite(tb.rng, 55.0, -1.0);
+    lnt::SatelliteParams satellite = random_satellite(tb.rng, kCn0, -1.0);
     satellite.doppler_hz = sign * kB1cEdgeHz;
     satellite.doppler_rate_hz_s = sign * kB1cRateHzS;
     satellites.push_back(satellite);
@@ -167,11 +173,14 @@ LNT_TEST(joint_doppler_ends, 10000000) {
   for (unsigned c = 0; c < 2; ++c) {
     cases[c].mode = lnt::kModeJoint;
     cases[c].satellite = c;
-    cases[c].doppler_error_hz = c == 0 ? 40.0 : -40.0;
+    cases[c].doppler_error_hz = c == 0 ? kHandoffErrorHz : -kHandoffErrorHz;
     cases[c].code_error_ticks = c == 0 ? 0.1 : -0.1;
   }
+  const double freq_bound_hz = 5.0 * pullin_word_sigma_hz(kCn0) * 110.0 / 109.0;
+  note("carrier bound %.2f Hz, 5 sigma of the pull-in loop's word noise at %.0f dB-Hz", freq_bound_hz, kCn0);
   TrackLimits limits;
-  limits.epochs = 14.0;
+  limits.epochs = 60.0;
+  limits.freq_shrink = freq_bound_hz / kHandoffErrorHz;
   limits.code_limit_ticks = 0.06;
 
   // Nothing of a running channel's own generation may be dropped, so
@@ -179,6 +188,12 @@ LNT_TEST(joint_doppler_ends, 10000000) {
   limits.at_end = [&h] {
     for (unsigned c = 0; c < 2; ++c) {
       note("channel %u: SEQ_CH_STATE 0x%08x at the end", c, h.seq_state(c));
+      for (const lnt::MeasRecord &record : h.meas[c]) {
+        const TruthError e = truth_error(h, record, c);
+        note("channel %u record at sample %llu: state %u, PLL_LOCKED %d, %.2f Hz and %.4f tick off", c,
+             static_cast<unsigned long long>(record.index), record.state, record.pll_locked, e.freq_hz,
+             e.code_ticks);
+      }
     }
     const uint32_t stale = h.counter(LNT_CNT_STALE_DROP);
     if (stale != 0) error("STALE_DROP reads %u before the channels are stopped", stale);
