@@ -159,12 +159,12 @@ double dll_sigma_chips(double cn0_dbhz, double bandwidth_hz, double d) {
 // channel of the model on this stimulus was within 8.1 Hz at epoch 60 in 400
 // of 400 starts).
 LNT_TEST(joint_doppler_ends, 40000000) {
-  constexpr double kCn0 = 55.0;
+  constexpr double kPullInCn0 = 55.0;
   constexpr double kHandoffErrorHz = 40.0;
   LoopHarness h(tb);
   std::vector<lnt::SatelliteParams> satellites;
   for (int sign : {1, -1}) {
-    lnt::SatelliteParams satellite = random_satellite(tb.rng, kCn0, -1.0);
+    lnt::SatelliteParams satellite = random_satellite(tb.rng, kPullInCn0, -1.0);
     satellite.doppler_hz = sign * kB1cEdgeHz;
     satellite.doppler_rate_hz_s = sign * kB1cRateHzS;
     satellites.push_back(satellite);
@@ -176,8 +176,8 @@ LNT_TEST(joint_doppler_ends, 40000000) {
     cases[c].doppler_error_hz = c == 0 ? kHandoffErrorHz : -kHandoffErrorHz;
     cases[c].code_error_ticks = c == 0 ? 0.1 : -0.1;
   }
-  const double freq_bound_hz = 5.0 * pullin_word_sigma_hz(kCn0) * 110.0 / 109.0;
-  note("carrier bound %.2f Hz, 5 sigma of the pull-in loop's word noise at %.0f dB-Hz", freq_bound_hz, kCn0);
+  const double freq_bound_hz = 5.0 * pullin_word_sigma_hz(kPullInCn0) * 110.0 / 109.0;
+  note("carrier bound %.2f Hz, 5 sigma of the pull-in loop's word noise at %.0f dB-Hz", freq_bound_hz, kPullInCn0);
   TrackLimits limits;
   limits.epochs = 60.0;
   limits.freq_shrink = freq_bound_hz / kHandoffErrorHz;
