@@ -477,11 +477,19 @@ elsewhere every symbol edge falls on a dump.
        two-quadrant PLL slipped half a cycle, the wrap of e_p from +1/4 to
        -1/4 moved the word by K1/2 = 53 Hz to -52 Hz, and the FLL took it
        back to -14 Hz by 17.9 epochs, where PLL_LOCKED set. The +49.9 kHz
-       channel slipped the same way at 6.9 epochs (57 Hz). Passes at seed 1
-       in the simulator: the last records are -3.86 Hz and -0.0027 tick off
-       (+49.9 kHz) and 1.84 Hz and 0.0005 tick off (-49.9 kHz), and after
-       PLL_LOCKED set the word wandered by up to 9.4 Hz, 3.9 times the
-       computed noise, 24.3 million core cycles (long, make test-long)
+       channel slipped the same way at 6.9 epochs (57 Hz). Passes at seeds 1
+       and 2 in the simulator, 24.3 million core cycles each: the last
+       records are -3.86 Hz and -0.0027 tick off (+49.9 kHz) and 1.84 Hz and
+       0.0005 tick off (-49.9 kHz) at seed 1, and -2.85 Hz and -0.0070 tick
+       and 1.70 Hz and 0.0076 tick at seed 2. From epoch 30 on, the records
+       lie 2 to 5 Hz on the side the ramp pulls away from (about -4 Hz at
+       +49.9 kHz, +4 Hz at -49.9 kHz) with excursions to 9.4 Hz, and
+       PLL_LOCKED drops out for several epochs at a time. A phase-locked loop
+       would show no such offset, and the first-order FLL alone would lag by
+       7.5 Hz, so the pull-in PLL probably still slips now and then at
+       55 dB-Hz under this ramp. The computed noise (2.4 Hz) does not cover
+       these excursions, and the 12.0 Hz bound holds by about 2.6 Hz. Not
+       traced further (long, make test-long)
    * - joint_doppler_ends
      - Joint mode at +49.9 kHz and -49.9 kHz apparent B1C Doppler, the carrier
        its loop controls (B1I at 109/110 of that, 49.45 kHz), each moving
