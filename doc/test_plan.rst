@@ -488,8 +488,9 @@ elsewhere every symbol edge falls on a dump.
        would show no such offset, and the first-order FLL alone would lag by
        7.5 Hz, so the pull-in PLL probably still slips now and then at
        55 dB-Hz under this ramp. The computed noise (2.4 Hz) does not cover
-       these excursions, and the 12.0 Hz bound holds by about 2.6 Hz. Not
-       traced further (long, make test-long)
+       these excursions, and the 12.0 Hz bound on the last record lies only
+       2.6 Hz above the largest of them. Not traced further (long, make
+       test-long)
    * - joint_doppler_ends
      - Joint mode at +49.9 kHz and -49.9 kHz apparent B1C Doppler, the carrier
        its loop controls (B1I at 109/110 of that, 49.45 kHz), each moving
