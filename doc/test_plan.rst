@@ -494,18 +494,24 @@ elsewhere every symbol edge falls on a dump.
    * - joint_doppler_ends
      - Joint mode at +49.9 kHz and -49.9 kHz apparent B1C Doppler, the carrier
        its loop controls (B1I at 109/110 of that, 49.45 kHz), each moving
-       outward at 300 Hz/s, tracked for 14 epochs from handoffs 40 Hz and 0.1
+       outward at 300 Hz/s, tracked for 60 epochs from handoffs 40 Hz and 0.1
        tick off, with the checks of spacing_track and STALE_DROP at 0 before
        the channels are stopped. The 70-epoch pull-in dwell keeps both channels
        in PULL_IN, where mode 5 tracks the B1I prompt with the subcarrier
-       branch open, so the pilot PLL, the subcarrier loop and COHERENT are not
-       run at these Doppler values. At seed 1 in the simulator the last records
-       are 3.39 Hz and -0.0284 tick off (+49.9 kHz) and -4.61 Hz and 0.0148
-       tick off (-49.9 kHz), 5.94 million core cycles (long, make test-long).
-       Its carrier bound of 92% of the handoff error has the weakness that
-       b1i_doppler_ends had at 14 epochs: the reference channel of the model
-       on this stimulus ends beyond 36.8 Hz in 7 and 9 of 200 starts at the
-       two ends (up to 57 Hz), and within 8.1 Hz of the signal at 60 epochs
+       branch open and the pull-in loop of b1i_doppler_ends, so the run
+       length and the carrier bound are that test's, the bound scaled by
+       110/109 for the B1C word (12.1 Hz). At 14 epochs, the old length, the
+       reference channel of the model on this stimulus ended beyond the old
+       36.8 Hz bound in 7 and 9 of 200 starts at the two ends (up to 57 Hz),
+       and at 60 epochs within 8.1 Hz in 400 of 400. Seed 1 passes in the
+       simulator (24.3 million core cycles): the last records are -1.77 Hz
+       and -0.0155 tick off (+49.9 kHz) and 1.74 Hz and 0.0112 tick off
+       (-49.9 kHz). At 14 epochs the same run had shown 3.39 and -4.61 Hz.
+       Between epochs 15 and 34 PLL_LOCKED was clear and the records lay 4 to
+       11.3 Hz on the side the ramp pulls away from, as in b1i_doppler_ends,
+       so the bound lies only 0.8 Hz above the largest excursion. The pilot
+       PLL, the subcarrier loop and COHERENT are run at these Doppler values
+       by joint_doppler_ends_coherent (long, make test-long)
    * - joint_doppler_ends_coherent
      - The channels of joint_doppler_ends on the handoff errors, dwells and
        profiles of joint_coherent_fast (2 Hz, 0.005 tick, both carrier
