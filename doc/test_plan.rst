@@ -503,13 +503,16 @@ elsewhere every symbol edge falls on a dump.
        110/109 for the B1C word (12.1 Hz). At 14 epochs, the old length, the
        reference channel of the model on this stimulus ended beyond the old
        36.8 Hz bound in 7 and 9 of 200 starts at the two ends (up to 57 Hz),
-       and at 60 epochs within 8.1 Hz in 400 of 400. Seed 1 passes in the
-       simulator (24.3 million core cycles): the last records are -1.77 Hz
-       and -0.0155 tick off (+49.9 kHz) and 1.74 Hz and 0.0112 tick off
-       (-49.9 kHz). At 14 epochs the same run had shown 3.39 and -4.61 Hz.
-       Between epochs 15 and 34 PLL_LOCKED was clear and the records lay 4 to
-       11.3 Hz on the side the ramp pulls away from, as in b1i_doppler_ends,
-       so the bound lies only 0.8 Hz above the largest excursion. The pilot
+       and at 60 epochs within 8.1 Hz in 400 of 400. Seeds 1 and 2 pass in
+       the simulator, 24.3 million core cycles each: the last records are
+       -1.77 Hz and -0.0155 tick off (+49.9 kHz) and 1.74 Hz and 0.0112 tick
+       off (-49.9 kHz) at seed 1, -3.37 Hz and 0.0053 tick and 3.67 Hz and
+       -0.0126 tick at seed 2. At 14 epochs the seed 1 run had shown 3.39 and
+       -4.61 Hz. For 15 to 20 epochs after the first catch PLL_LOCKED was
+       clear and the records lay 4 to 15 Hz on the side the ramp pulls away
+       from, as in b1i_doppler_ends (14.7 Hz at epoch 27 of seed 2, above the
+       bound that applies to the last record), so a run whose last record
+       falls into such a stretch would fail. The pilot
        PLL, the subcarrier loop and COHERENT are run at these Doppler values
        by joint_doppler_ends_coherent (long, make test-long)
    * - joint_doppler_ends_coherent
