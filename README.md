@@ -136,8 +136,8 @@ test's own code changed after its run, the row says so.
 | target 3 (range jitter within 10% of the floating-point model): RTL to model RMS ratio 0.997 to 1.017 at 40 and 50 dB-Hz for 1, 5 and 20 ms and at 30 dB-Hz for 5 and 20 ms; the right subcarrier chip in 10,000 of 10,000 epochs at 45 dB-Hz (target 99.9%). From the RTL before this tree's lnt_disc changes. At 30 dB-Hz and 1 ms with SEQ_LOSS_COUNT 200 the channel holds COHERENT over 3,000 epochs at a ratio of 1.018, but takes the right subcarrier chip in only 65% of epochs | `make target3`, `make loop-ends` (row 12) |
 | loop bandwidths at the ends of their ranges, one loop at a time in a mode 5 channel at 40 dB-Hz, at 1 and 20 ms, against the floating-point loops on the same noise: 7 of 12 rows hold COHERENT within 10% of the model (PLL 1 Hz at both lengths, PLL 40 Hz at 1 ms, DLL 0.05 Hz at 20 ms, DLL 5 Hz at both, FLL 1 Hz at 1 ms); 5 miss (listed). Every coefficient at the range ends keeps its 24-bit mantissa, and over 20 minutes of noise-free loop the register arithmetic drifts from exact arithmetic by under 1% of each loop's jitter at 50 dB-Hz | `make loop-ends` |
 | target 3 at 0 Hz apparent B1C Doppler through the bit-exact correlators: RMS ratio 1.03 at 40 dB-Hz and 1 ms, 1.07 at 5 ms, 1.10 at 20 ms, 1.36 at 50 dB-Hz and 1 ms (target 1.10); parked-carrier bias at most 0.002 cycle | `make carrier-study` |
-| ranges at their ends: legacy B1I at plus and minus 49.9 kHz moving outward at 300 Hz/s (b1i_doppler_ends); searches at the edge bins of a plus or minus 50 kHz grid (acq_edge_bins); tracking at both ends of both E-L spacing ranges (spacing_track, R14); samples of 2 to 8 bits in both formats (corr_smp_formats); every mode against every integration length it takes before the pilot is confirmed (lengths_all_modes) | `make test-long`, `make test` |
-| joint mode at both ends of the Doppler range: two mode 5 channels at +49.9 kHz and -49.9 kHz apparent B1C Doppler (B1I at 49.45 kHz) moving outward at 300 Hz/s, 14 epochs in PULL_IN from handoffs 40 Hz and 0.1 tick off, every dump and measurement record bit-exact (28 and 26), the last records within 4.61 Hz and 0.0284 tick of the signal at seed 1 and within 3.67 Hz and 0.0300 tick at seed 2, every loss counter and STALE_DROP 0 (joint_doppler_ends, 5.94 million core cycles). The channels stay in PULL_IN, so the pilot PLL, the subcarrier loop and COHERENT are not run at these Doppler values | `make test-long` |
+| ranges at their ends: legacy B1I at plus and minus 49.9 kHz moving outward at 300 Hz/s for 60 epochs, the last records within a bound of 12.0 Hz derived from the pull-in loop's word noise (b1i_doppler_ends: -3.86 and 1.84 Hz at seed 1, -2.85 and 1.70 Hz at seed 2, 24.3 million core cycles); searches at the edge bins of a plus or minus 50 kHz grid (acq_edge_bins); tracking at both ends of both E-L spacing ranges (spacing_track, R14); samples of 2 to 8 bits in both formats (corr_smp_formats); every mode against every integration length it takes before the pilot is confirmed (lengths_all_modes) | `make test-long`, `make test` |
+| joint mode at both ends of the Doppler range: two mode 5 channels at +49.9 kHz and -49.9 kHz apparent B1C Doppler (B1I at 49.45 kHz) moving outward at 300 Hz/s. joint_doppler_ends_coherent starts them from joint_coherent_fast's small errors and takes both through PULL_IN, PLL_LOCK, SC_ENABLE and AMBIGUITY to COHERENT, 5.96 and 5.46 epochs after the start at seeds 1 and 2, and holds it 10 epochs: every dump and measurement record bit-exact, the combined delay within 0.0092 T_s of the signal's code delay, the carrier within 2.01 Hz of a noise-free run of the loop equations, every loss counter, LATE_UPDATE and STALE_DROP 0 (6.9 and 6.7 million core cycles). joint_doppler_ends starts them 40 Hz and 0.1 tick off and tracks 60 epochs in PULL_IN, every record bit-exact, the last records within the derived 12.1 Hz bound (-1.77 and 1.74 Hz at seed 1, -3.37 and 3.67 Hz at seed 2, 24.3 million core cycles) | `make test-long` |
 | error paths and races: FIFO_OVERFLOW with its status, interrupt, record flag and recovery (fifo_overflow); counter clears and write-one-to-clear swept over the round (counter_race); CHIP_UNDERRUN on the code memory's own bench; code words written beside running replicas (code_write_live); a B1C data symbol that ends between the last dump and a stop (b1c_symbol_stop) | `make test`, `make test-long` |
 | acquisition: every result of acq_unit bit-exact to the model and within 0.3 tick and 250 Hz of the truth; a plus or minus 50 kHz search of 201 bins takes 0.134 s for B1I and 1.29 s for B1C at 400 MHz; at the top level host searches (acq_host), a search beside 24 joint channels (acq_load), the bin times (acq_time) and search, handoff and lock from ACQUIRE (acq_acquire_lock) | `make test`, `make test-long` |
 | boundary: every register against the specification's tables (regs_map), every interrupt source (irq_sources), rings that wrap and split (dma_rings), both resets with channels tracking (reset_smp_tracking, reset_core_tracking), the worst host code-SRAM access 24 cycles against the 64-cycle limit (host_wait) | `make test` |
@@ -165,7 +165,9 @@ test's own code changed after its run, the row says so.
 | `make coverage` fails: 27 of the 47 top-level tests of make test did not run, and 47 lines and branches and 20 cover points that those runs aim at are unhit without a reason | the coverage build runs at about 3,300 core cycles a second, and the run was stopped after 48 minutes; the reasons in `dv/cov/exclusions.txt` that speak of "this set" are from an earlier run |
 | The handoff section of the specification understates how far an NH sign change moves the B1I peak: with 1 ms blocks it reaches 600 Hz or more | a mode 1 request after a loss whose grid reaches beyond 500 Hz from D_last (5 bins of 250 Hz, or 3 bins of more than 250 Hz) could be handed off past what pull-in absorbs; `make reacq-study` shows the 504 Hz case of acq_reacq |
 | acq_reacq_all does not check that no channel is handed off twice or that the queue ends empty, and a channel that fails its pull-in could fail it for a reason outside R15 | acq_reacq_all_queue checks both, with the engine off so that channel requests fill the queue; it passed (110.5 million core cycles), and acq_reacq_all is kept beside it |
-| Joint mode at plus or minus 49.9 kHz is tested in PULL_IN only, and CHIP_UNDERRUN is not raised at the top level | reaching COHERENT takes about 60 epochs, past the length of joint_doppler_ends; the refill of the prefetch buffers has the SRAM port first, so no event at the ports causes an underrun, and the code memory's own bench raises it |
+| The lock profile of the joint tests (a 30 Hz third-order PLL) loses carrier lock 68 to 100 epochs after the start under 300 Hz/s at plus or minus 49.9 kHz in the floating-point model, in modes 5 and 1 (model test test_doppler_ramp, listed: 3, 0, 2 and 0 of 50 starts hold 300 epochs). joint_doppler_ends_coherent ends after 16 epochs, before that | the pull-in profile leaves the acceleration state at zero, and the ramp rings the lock PLL, whose poles are damped by about 0.2, to about 0.13 cycle of phase error; at 100 Hz/s or with a 40 Hz lock PLL 50 of 50 hold. A profile choice, not traced on the RTL |
+| Between epochs 15 and 35 of the 60-epoch Doppler-end runs, with PLL_LOCKED clearing now and then, the records sat 4 to 15 Hz to the side the ramp pulls away from (14.7 Hz at epoch 27 of joint_doppler_ends, seed 2), above the 12.1 Hz bound that the last record must meet | not traced; a seed whose last record fell in such a stretch would fail |
+| CHIP_UNDERRUN is not raised at the top level | the refill of the prefetch buffers has the SRAM port first, so no event at the ports causes an underrun, and the code memory's own bench raises it |
 | B1C data symbol records do not appear in full_load | the specification forms them in mode 4 only, and full_load runs every channel in joint mode |
 | psum_loss reaches the partial-sum loss path only by holding lnt_dump's outputs from the testbench | the dump queue drops integrations rather than hold lnt_dump back, and the record path drops records rather than hold the queue, so no port stall reaches the FIFOs |
 | CI takes about 100 minutes on 2 cores, at the limit of 100, and 45 minutes on six cores beside a long simulation, over the 30 minutes asked of 8 cores (`.ci/run`) | the longest chain is psum_loss followed by mutant M015 on it (7.4 million core cycles each). The Makefile names them first, but the mutant row waits for its test, and the test started only after most of make test, so the chain ends the run. The Verilator builds of the top level and seven unit benches, 47 top-level runs and the other 35 mutant rows make up the rest |
