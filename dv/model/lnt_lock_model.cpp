@@ -62,6 +62,17 @@ LockSettings lock_settings() {
   s.coherent.pll_second_order = true;
   s.coherent.dll_hz = 0.1;
   s.coherent.sc_hz = 5.0;
+  s.pull_weak.pll_hz = 25.0;
+  s.pull_weak.pll_second_order = true;
+  s.pull_weak.dll_hz = 2.0;
+  s.lock_weak.pll_hz = 10.0;
+  s.lock_weak.pll_second_order = true;
+  s.lock_weak.dll_hz = 1.0;
+  s.lock_weak.sc_hz = 5.0;
+  s.coherent_weak.pll_hz = 10.0;
+  s.coherent_weak.pll_second_order = true;
+  s.coherent_weak.dll_hz = 0.1;
+  s.coherent_weak.sc_hz = 2.0;
   return s;
 }
 
@@ -69,6 +80,15 @@ double MeanEstimate::error() const {
   if (count < 2) return INFINITY;
   const double m = mean();
   const double variance = std::max(sum_sq / count - m * m, 0.0) * count / (count - 1);
+  return std::sqrt(variance / count);
+}
+
+double PowerCodeEstimate::error(double gain) const {
+  const double c = scale(gain);
+  if (count < 2 || c == 0.0) return INFINITY;
+  const double m = mean(gain);
+  const double sum_y2 = c * c * sum_a2 + 2.0 * c * sum_am + sum_m2;
+  const double variance = std::max(sum_y2 / count - m * m, 0.0) * count / (count - 1);
   return std::sqrt(variance / count);
 }
 
@@ -104,6 +124,11 @@ LockChannel::LockChannel(const ChannelSetup &setup, const LockSettings &settings
   nco_.start(start, 1);
   generator_.start(nco_, setup_.config.spacing_b1i, setup_.config.spacing_b1c);
   disc_.reset();
+  measure_ = settings_.freq;
+  measure_.fll_hz = 0.0;
+  // The pilot modes keep the present profiles: after one coarse correction
+  // the BOC(1,1) prompt still reads a 40 dB-Hz channel as low as 27 dB-Hz
+  chosen_ = !mode_has_b1i_data(mode);
   carrier_.restart(settings_.window_min);
   subcarrier_.restart(settings_.window_min);
   enter(kStatePullIn);
@@ -123,9 +148,22 @@ void LockChannel::lose(const char *reason) {
 }
 
 const LoopBandwidths &LockChannel::bandwidths() const {
-  if (state_ == kStatePullIn) return freq_done_ ? settings_.pull : settings_.freq;
-  if (state_ == kStateCoherent) return settings_.coherent;
-  return settings_.lock;
+  if (state_ == kStatePullIn) {
+    if (!chosen_ && settings_.hold_fll) return measure_;
+    if (!freq_done_) return settings_.freq;
+    return weak_ ? settings_.pull_weak : settings_.pull;
+  }
+  if (state_ == kStateCoherent) return weak_ ? settings_.coherent_weak : settings_.coherent;
+  return weak_ ? settings_.lock_weak : settings_.lock;
+}
+
+// After PULL_IN the weak-signal profiles follow the C/N0 estimate with
+// hysteresis. In PULL_IN a frequency error lowers the estimate (by 3.9 dB at
+// 500 Hz), so PULL_IN keeps the profiles of its first choice.
+void LockChannel::choose_profiles() {
+  if (!chosen_ || state_ == kStatePullIn) return;
+  if (!weak_ && disc_cn0_ < settings_.weak_cn0 - settings_.weak_hysteresis) weak_ = true;
+  if (weak_ && disc_cn0_ > settings_.weak_cn0 + settings_.weak_hysteresis) weak_ = false;
 }
 
 // A weak channel's windows are longer, and each bound leaves room for the
@@ -146,19 +184,19 @@ unsigned LockChannel::window_length() const {
 
 double LockChannel::code_estimate() const {
   const double pending = slew_issued_ - slew_seen_;
-  const double e_b1i = code_b1i_.mean() - moved_ - pending;
+  const double e_b1i = code_b1i_.mean(gain_) - moved_ - pending;
   if (!settings_.pilot_code || !joint_ || code_pilot_.count < 2) return e_b1i;
-  const double e_pilot = code_pilot_.mean() - moved_ - pending;
-  const double wi = 1.0 / std::pow(code_b1i_.error(), 2.0);
-  const double wp = 1.0 / std::pow(code_pilot_.error(), 2.0);
+  const double e_pilot = code_pilot_.mean(pilot_gain_) - moved_ - pending;
+  const double wi = 1.0 / std::pow(code_b1i_.error(gain_), 2.0);
+  const double wp = 1.0 / std::pow(code_pilot_.error(pilot_gain_), 2.0);
   if (!std::isfinite(wi) || !std::isfinite(wp)) return e_b1i;
   return (wi * e_b1i + wp * e_pilot) / (wi + wp);
 }
 
 double LockChannel::code_estimate_error() const {
-  const double si = code_b1i_.error();
+  const double si = code_b1i_.error(gain_);
   if (!settings_.pilot_code || !joint_ || code_pilot_.count < 2) return si;
-  const double sp = code_pilot_.error();
+  const double sp = code_pilot_.error(pilot_gain_);
   return 1.0 / std::sqrt(1.0 / (si * si) + 1.0 / (sp * sp));
 }
 
@@ -195,6 +233,7 @@ bool LockChannel::step() {
   epochs_ += n;
   in_state_ += n;
   result_.state_epochs[state_ % 9] += n;
+  if (weak_) result_.weak_epochs += n;
   ++record_index_;
 
   // Code moved against the aided rate in this integration: its slew and the DLL
@@ -215,6 +254,7 @@ bool LockChannel::step() {
   pending_slew_count_ = 0;
   pending_phase_c_ = 0.0;
   pending_phase_i_ = 0.0;
+  choose_profiles();
   sequence(record);
   longest_window_ = std::max(longest_window_, carrier_.length);
   if (!running_) {
@@ -240,14 +280,12 @@ void LockChannel::sequence(const Record &record) {
   hold_carrier_ = spoiled ? 1 : 0;
   hold_fll_ = int(record_index_) == pending_step_record_ + 1 ? 1 : 0;
 
-  // Code estimate samples, moves referred out
-  const double y_b1i = gain_ * x.dll + moved_;
-  const double d_pilot = [&] {
-    const double e = std::hypot(double(intg.re[kPilotE]), double(intg.im[kPilotE]));
-    const double l = std::hypot(double(intg.re[kPilotL]), double(intg.im[kPilotL]));
-    return e + l > 0.0 ? (e - l) / (e + l) : 0.0;
-  }();
-  const double y_pilot = pilot_gain_ * d_pilot + moved_;
+  // Power E-L of both codes and their power above the noise
+  const auto power = [&](unsigned k) { return double(intg.re[k]) * intg.re[k] + double(intg.im[k]) * intg.im[k]; };
+  const double el_b1i = power(kB1iE) - power(kB1iL);
+  const double sum_b1i = power(kB1iE) + power(kB1iL) - 2.0 * noise;
+  const double el_pilot = power(kPilotE) - power(kPilotL);
+  const double sum_pilot = power(kPilotE) + power(kPilotL) - 2.0 * noise;
 
   switch (state_) {
     case kStatePullIn: {
@@ -257,7 +295,38 @@ void LockChannel::sequence(const Record &record) {
       freq_cross_ += double(intg.fll_cross);
       freq_dot_ += double(intg.fll_dot);
       ++freq_count_;
-      if (!freq_done_) {
+
+      // First profile choice, on the records after the first coarse correction
+      // landed. Each record's cross and dot form h2 conj(h1) over E, P and L of
+      // its two half-epoch sums, whose mean is (A/2)^2 w, and the noise
+      // correlator's |N|^2 has the mean 2 sigma^2, so
+      // C/N0 = 10 log10(4 |sum(dot + j cross)| / (w sum(|N|^2))) + 30 dB-Hz.
+      // A frequency error of 500 Hz lowers it by 0.9 dB, where it lowers the
+      // prompt's C/N0 estimate by 3.9 dB.
+      if (!chosen_ && coarse_done_ >= 1 && code_landed()) {
+        choice_cross_ += double(intg.fll_cross);
+        choice_dot_ += double(intg.fll_dot);
+        choice_noise_ += noise;
+        if (++choice_count_ >= settings_.choice_records) {
+          const double ratio =
+              4.0 * std::hypot(choice_cross_, choice_dot_) / (settings_.choice_share * choice_noise_);
+          result_.choice_cn0 = ratio > 0.0 ? 10.0 * std::log10(ratio) + 30.0 : -INFINITY;
+          result_.choice_epoch = int(epochs_);
+          chosen_ = true;
+          weak_ = result_.choice_cn0 < settings_.weak_cn0;
+          result_.weak_choice = weak_;
+          skip_freq_ = weak_;
+        }
+      }
+      // The frequency pull starts once the profiles are chosen. A weak channel,
+      // whose FLL would add more frequency noise than its PLL can take, closes
+      // the PLL at once instead.
+      if (settings_.hold_fll && !chosen_) {
+        freq_start_ = in_state_;
+        freq_count_ = 0;
+        freq_cross_ = freq_dot_ = 0.0;
+      } else if (!freq_done_) {
+        if (skip_freq_) freq_done_ = true;
         if (freq_count_ >= settings_.freq_records) {
           const double hz = std::fabs(std::atan2(freq_cross_, freq_dot_)) / (2.0 * kPi) * 2000.0;
           freq_passes_ = hz < settings_.freq_exit_hz ? freq_passes_ + 1 : 0;
@@ -267,6 +336,7 @@ void LockChannel::sequence(const Record &record) {
         }
         if (in_state_ >= freq_start_ + settings_.freq_bound) freq_done_ = true;
         if (freq_done_) {
+          skip_freq_ = false;
           carrier_.restart(window_length());
           freq_count_ = 0;
           freq_cross_ = freq_dot_ = 0.0;
@@ -359,8 +429,8 @@ void LockChannel::sequence(const Record &record) {
 
   // Fine code estimate in mode 5 from the hand-over to COHERENT
   if (fine_ && state_ != kStateCoherent) {
-    code_b1i_.add(y_b1i);
-    code_pilot_.add(y_pilot);
+    code_b1i_.add(el_b1i, sum_b1i, moved_);
+    code_pilot_.add(el_pilot, sum_pilot, moved_);
     const double error = code_estimate_error();
     const double estimate = code_estimate();
     if (code_b1i_.count >= settings_.code_min_records && code_landed() && std::fabs(estimate) > 3.0 * error) {

@@ -20,6 +20,23 @@ struct LockSettings {
   LoopBandwidths lock;
   LoopBandwidths coherent;
 
+  // Weak-signal profiles, chosen while the C/N0 estimate is under weak_cn0, in
+  // the modes that pull in on the B1I prompt (1, 2 and 5). The first choice
+  // is made on choice_records records of PULL_IN after the first coarse code
+  // correction, with the FLL held, and a weak channel then closes its PLL
+  // without a frequency pull.
+  LoopBandwidths pull_weak;
+  LoopBandwidths lock_weak;
+  LoopBandwidths coherent_weak;
+  double weak_cn0 = 34.0;
+  double weak_hysteresis = 1.0;
+  unsigned choice_records = 24;
+  // Signal share w of the FLL's E, P and L products, (A/2)^2 w for a prompt
+  // amplitude A, measured in the model at 40 dB-Hz with the code and carrier
+  // on the truth for B1I at S_I = 8 (1 + 2 R^2 = 2.125 for an ideal chip)
+  double choice_share = 1.93;
+  bool hold_fll = true;
+
   // PULL_IN: frequency test, then coarse code corrections over 2^G records
   double freq_exit_hz = 100.0;
   double false_lock_hz = 250.0;
@@ -74,6 +91,37 @@ struct MeanEstimate {
   double error() const;
 };
 
+// Code error from the power E-L of records, a = |E|^2 - |L|^2, over their power
+// with the noise taken out, b = |E|^2 + |L|^2 - 2 |N|^2, moves referred out.
+// The samples are y_k = c a_k + M_k with c = (g / 2) / mean(b) over the whole
+// window, so the slope of the estimate does not fall with the C/N0 as that of
+// the normalized E-L does (to about 0.37 of it for B1I at 30 dB-Hz).
+struct PowerCodeEstimate {
+  unsigned count = 0;
+  double sum_a = 0.0;
+  double sum_a2 = 0.0;
+  double sum_am = 0.0;
+  double sum_m = 0.0;
+  double sum_m2 = 0.0;
+  double sum_b = 0.0;
+  void clear() { *this = PowerCodeEstimate{}; }
+  void add(double a, double b, double moved) {
+    ++count;
+    sum_a += a;
+    sum_a2 += a * a;
+    sum_am += a * moved;
+    sum_m += moved;
+    sum_m2 += moved * moved;
+    sum_b += b;
+  }
+  // c for an E-L slope g (ticks per unit of the normalized E-L), 0 while the
+  // window's power is not above its noise
+  double scale(double gain) const { return sum_b > 0.0 ? gain / 2.0 * count / sum_b : 0.0; }
+  double mean(double gain) const { return count ? (scale(gain) * sum_a + sum_m) / count : 0.0; }
+  // Standard error of the mean of y, infinite below two samples or without power
+  double error(double gain) const;
+};
+
 // Phase-lock indicator sum(Re^2 - Im^2) / sum(|P|^2 - |N|^2) over windows of
 // records, with counts of consecutive passing and failing windows
 struct LockWindow {
@@ -116,6 +164,10 @@ struct LockResult {
   double handover_subcarrier_ts = 0.0;
   unsigned losses = 0;
   unsigned false_locks = 0;
+  int choice_epoch = -1;      // epoch of the first profile choice
+  bool weak_choice = false;   // it took the weak-signal profiles
+  double choice_cn0 = 0.0;    // C/N0 it was made on
+  unsigned weak_epochs = 0;    // epochs run on them
   std::string loss_reason;
 };
 
@@ -159,12 +211,14 @@ class LockChannel {
   unsigned bound_margin() const;
   bool code_landed() const { return slew_issued_ == slew_seen_; }
   const LoopBandwidths &bandwidths() const;
+  void choose_profiles();
 
   ChannelSetup setup_;
   LockSettings settings_;
   CorrelatorGenerator generator_;
   ModelNco nco_;
   DiscReference disc_;
+  LoopBandwidths measure_;  // the FREQ profile with its FLL held
   LockResult result_;
   unsigned state_ = kStatePullIn;
   unsigned in_state_ = 0;
@@ -173,6 +227,14 @@ class LockChannel {
   bool running_ = true;
   bool joint_ = false;
   bool handover_ = false;  // modes 2 and 5 move the PLL from P_I to P_C
+  bool chosen_ = false;    // the first profile choice of PULL_IN is made
+  bool weak_ = false;      // weak-signal profiles in use
+  bool skip_freq_ = false;  // the first choice was weak, so no frequency pull
+  // C/N0 of the first choice from the FLL's cross and dot over the noise
+  unsigned choice_count_ = 0;
+  double choice_cross_ = 0.0;
+  double choice_dot_ = 0.0;
+  double choice_noise_ = 0.0;
 
   // PULL_IN progress
   bool freq_done_ = false;
@@ -202,8 +264,8 @@ class LockChannel {
   double moved_ = 0.0;  // code moved against the aided rate since the start, ticks
 
   // Code estimate from B1I and pilot E-L, moves referred out
-  MeanEstimate code_b1i_;
-  MeanEstimate code_pilot_;
+  PowerCodeEstimate code_b1i_;
+  PowerCodeEstimate code_pilot_;
   bool fine_ = false;
   // Residual window referred to its first sample
   unsigned resid_count_ = 0;
