@@ -68,7 +68,7 @@ LockSettings lock_settings() {
   s.lock_weak.pll_hz = 10.0;
   s.lock_weak.pll_second_order = true;
   s.lock_weak.dll_hz = 1.0;
-  s.lock_weak.sc_hz = 5.0;
+  s.lock_weak.sc_hz = 2.0;
   s.coherent_weak.pll_hz = 10.0;
   s.coherent_weak.pll_second_order = true;
   s.coherent_weak.dll_hz = 0.1;
@@ -498,7 +498,8 @@ void LockChannel::sequence(const Record &record) {
       }
       const double limit = 0.5 / kTsPerTick / (two_sided_z(settings_.wrong_chip) * settings_.spread_margin);
       const double error = code_estimate_error();
-      if (resid_count_ >= settings_.residual_records && code_b1i_.count >= settings_.code_min_records &&
+      const unsigned residuals = weak_ ? settings_.residual_records_weak : settings_.residual_records;
+      if (resid_count_ >= residuals && code_b1i_.count >= settings_.code_min_records &&
           error <= limit) {
         const double mean_resid = resid_first_ + resid_sum_ / resid_count_;
         const double estimate_ts = code_estimate() * kTsPerTick;

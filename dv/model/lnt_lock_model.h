@@ -62,6 +62,9 @@ struct LockSettings {
   // limit, which favours a spread that reads low, so the limit keeps a margin
   double spread_margin = 1.3;
   unsigned residual_records = 6;
+  // The subcarrier error of a weak channel wanders over some 100 ms, so its
+  // residual window is longer
+  unsigned residual_records_weak = 100;
   unsigned code_min_records = 20;
   bool pilot_code = true;
 

@@ -137,34 +137,60 @@ void test_l3_consecutive_windows() {
             channel.result().losses));
 }
 
-// L4: at 30 dB-Hz the windows grow with the C/N0 estimate, so lock is
-// declared and COHERENT is reached on the right chip and held
+// L4: at 30 dB-Hz the channel takes the weak-signal profiles, its windows
+// grow with the C/N0 estimate, and lock is declared and COHERENT reached on
+// the right chip and held for 3,000 epochs. The RMS errors over those epochs
+// are printed against the half width of a subcarrier chip, T_s / 2.
 void test_l4_weak_signal() {
   const lnt::LockSettings settings = lnt::lock_settings();
+  constexpr unsigned kHold = 3000;
   unsigned declared = 0;
   unsigned right = 0;
   unsigned held = 0;
+  unsigned weak = 0;
   for (unsigned k = 0; k < 2; ++k) {
     const lnt::ChannelSetup setup =
         lnt::lock_trial_setup(lnt::kModeJoint, k, kSeed + 400 + k, 30.0, k ? 5.0 : -5.0, k ? 0.05 : -0.05, 800.0);
     lnt::LockChannel channel(setup, settings);
     const lnt::LockResult r = run_to_goal(channel, 8000);
     if (r.lock_epoch >= 0) ++declared;
+    if (r.weak_choice) ++weak;
     if (r.goal_epoch >= 0 && !r.decisions.empty() && r.decisions.back().chip_error == 0) ++right;
     unsigned outside = 0;
-    unsigned wrong_chip = 0;
-    const unsigned until = channel.epochs() + 2000;
+    unsigned on_chip = 0;
+    unsigned samples = 0;
+    double carrier_sq = 0.0;
+    double code_sq = 0.0;
+    double combined_sq = 0.0;
+    const unsigned until = channel.epochs() + kHold;
     while (r.goal_epoch >= 0 && channel.epochs() < until && channel.step()) {
       if (channel.state() != lnt::kStateCoherent) ++outside;
-      if (std::fabs(channel.generator().combined_error(channel.nco())) >= 0.5) ++wrong_chip;
+      const double combined = channel.generator().combined_error(channel.nco());
+      if (std::fabs(combined) < 0.5) ++on_chip;
+      double carrier = channel.generator().carrier_error_cycles(channel.nco());
+      carrier -= std::floor(2.0 * carrier + 0.5) / 2.0;
+      const double code = channel.generator().code_error_ticks(channel.nco());
+      ++samples;
+      carrier_sq += carrier * carrier;
+      code_sq += code * code;
+      combined_sq += combined * combined;
     }
-    if (r.goal_epoch >= 0 && channel.epochs() >= until && outside == 0 && wrong_chip == 0) ++held;
-    std::printf("     L4 run %u at 30 dB-Hz: PLL lock at epoch %d, COHERENT at epoch %d, then %u records outside "
-                "COHERENT and %u on a wrong chip in 2000 epochs, final state %s\n",
-                k, r.lock_epoch, r.goal_epoch, outside, wrong_chip, lnt::state_name(channel.state()));
+    if (r.goal_epoch >= 0 && channel.epochs() >= until && outside == 0 && on_chip == samples) ++held;
+    const double n = samples ? double(samples) : 1.0;
+    std::printf("     L4 run %u at 30 dB-Hz: weak-signal profiles %s (choice at %.1f dB-Hz), PLL lock at epoch %d, "
+                "COHERENT at epoch %d, then %u of %u epochs on the right chip and %u records outside COHERENT, "
+                "final state %s\n",
+                k, r.weak_choice ? "chosen" : "not chosen", r.choice_cn0, r.lock_epoch, r.goal_epoch, on_chip, kHold,
+                outside, lnt::state_name(channel.state()));
+    std::printf("     L4 run %u RMS in COHERENT: carrier %.4f cycle, code %.4f tick (%.3f T_s), combined delay %.3f T_s, "
+                "against a chip half width of 0.5 T_s\n",
+                k, std::sqrt(carrier_sq / n), std::sqrt(code_sq / n), 14.0 * std::sqrt(code_sq / n),
+                std::sqrt(combined_sq / n));
   }
-  check(declared == 2 && right == 2 && held == 2, "L4 lock, the right chip and COHERENT held at 30 dB-Hz",
-        fmt("%u declared, %u right chips, %u held of 2", declared, right, held));
+  check(weak == 2 && declared == 2 && right == 2 && held == 2,
+        "L4 lock, the right chip and COHERENT held at 30 dB-Hz",
+        fmt("%u on weak-signal profiles, %u declared, %u right chips, %u held for %u epochs of 2", weak, declared,
+            right, held, kHold));
 }
 
 // L5: each NCO steps by its own prompt's offset, so after the hand-over both
