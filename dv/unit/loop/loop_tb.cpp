@@ -168,10 +168,18 @@ constexpr LoopEndsRow kLoopEndsRows[] = {
 };
 
 // Target 3's row at 30 dB-Hz and 1 ms with the weak-signal setting, run after
-// the loop-end rows as row 12
+// the loop-end rows as row 12: the smoothing shift of the lock metrics, the
+// epochs of subcarrier lock before AMBIGUITY, and the bandwidths of its LOCK
+// and COHERENT profiles
 constexpr double kWeakCn0 = 30.0;
 constexpr unsigned kWeakRow = std::size(kLoopEndsRows);
-constexpr unsigned kWeakLossCount = 200;
+constexpr unsigned kWeakShift = 8;
+constexpr unsigned kWeakDwellSc = 1500;
+constexpr double kWeakLockPllHz = 15.0;
+constexpr double kWeakLockDllHz = 1.0;
+constexpr double kWeakPllHz = 10.0;
+constexpr double kWeakDllHz = 0.1;
+constexpr double kWeakScHz = 2.0;
 
 // Epochs of COHERENT before a loop-end row is measured: at least those of
 // target 3, and 2/B s, about 2.7 time constants of a second-order loop of
@@ -2245,21 +2253,63 @@ void Bench::test_loop_ends() {
 // Target 3 at 30 dB-Hz and 1 ms. On target 3's setting the 1 ms lock metrics
 // there fall below their thresholds for runs of over SEQ_LOSS_COUNT (20)
 // epochs, so the channel goes to REACQ about 100 epochs into the measurement,
-// in the RTL and the floating-point model alike. The weak-signal setting keeps
-// target 3's bandwidths and thresholds and holds a loss for 200 epochs. With
-// that count, a 2 Hz subcarrier branch and a 0.1 Hz DLL held COHERENT too, but
-// the narrow DLL left the right subcarrier chip in the transient it inherits
-// from the 1 Hz DLL of the LOCK profile, so the bandwidths stay.
+// in the RTL and the floating-point model alike. The weak-signal setting
+// smooths the metrics over 2^8 records instead (DISC_LOCK_FILTER.SHIFT 8),
+// which keeps target 3's thresholds and loss count, and tracks on the
+// floating-point model's weak-signal COHERENT loops: a 10 Hz second-order
+// PLL, a 0.1 Hz DLL and a 2 Hz subcarrier branch.
+//
+// With the usual dwells COHERENT begins some 100 epochs after the pull-in,
+// whose 2 Hz DLL leaves the DLL's rate state about 0.04 tick/s off. A 0.1 Hz
+// DLL works that off over seconds, and even at 45 dB-Hz it left the right
+// chip some 700 epochs into COHERENT. The channel therefore holds subcarrier
+// lock for SEQ_DWELL_SC = 1,500 epochs on the LOCK profile's 1 Hz DLL, which
+// settles the rate first (with 1,000 epochs 3 of 8 seeds still left the
+// chip). The LOCK profile has a second-order PLL, so that no frequency-rate
+// state is left for the second-order COHERENT PLL to add at every update.
 void Bench::test_weak_signal() {
   const char *only = std::getenv("LOOP_ENDS_ROW");
   if (only && unsigned(std::atoi(only)) != kWeakRow) return;
-  note("weak-signal setting: target 3 at %.0f dB-Hz and 1 ms with SEQ_LOSS_COUNT %u instead of %u",
-       kWeakCn0, kWeakLossCount, seq_settings.loss_count);
+  const unsigned lock_p = 3;
+  const unsigned coherent_p = 7;
   const lnt::SeqSettings saved = seq_settings;
-  set_dwells(saved.dwell_pll, kWeakLossCount, saved.dwell_sc, saved.ambig_epochs, saved.fallback_dwell);
+  const lnt::DiscSettings saved_disc = disc_settings;
+  const lnt::LoopBandwidths saved_lock = bandwidths[lock_p];
+  const lnt::LoopBandwidths saved_coherent = bandwidths[coherent_p];
+  const double gain = lnt::dll_gain_b1i(8);
+  lnt::LoopBandwidths lock = bandwidths[5];
+  lock.pll_hz = kWeakLockPllHz;
+  lock.pll_second_order = true;
+  lock.dll_hz = kWeakLockDllHz;
+  lock.sc_hz = kWeakScHz;
+  lnt::LoopBandwidths coherent = saved_coherent;
+  coherent.pll_hz = kWeakPllHz;
+  coherent.pll_second_order = true;
+  coherent.dll_hz = kWeakDllHz;
+  coherent.sc_hz = kWeakScHz;
+  note("weak-signal setting: target 3 at %.0f dB-Hz and 1 ms with DISC_LOCK_FILTER.SHIFT %u instead of %u and "
+       "SEQ_DWELL_SC %u instead of %u; LOCK PLL %.0f Hz second order, DLL %.0f Hz, subcarrier %.0f Hz; COHERENT PLL "
+       "%.0f Hz second order, DLL %.2f Hz, subcarrier %.0f Hz",
+       kWeakCn0, kWeakShift, saved_disc.shift, kWeakDwellSc, saved.dwell_sc, lock.pll_hz, lock.dll_hz, lock.sc_hz,
+       coherent.pll_hz, coherent.dll_hz, coherent.sc_hz);
+  bandwidths[lock_p] = lock;
+  profiles[lock_p] = lnt::design_profile(lock, gain);
+  program_profile(lock_p);
+  bandwidths[coherent_p] = coherent;
+  profiles[coherent_p] = lnt::design_profile(coherent, gain);
+  program_profile(coherent_p);
+  set_disc_settings(saved_disc.cn0_scale, kWeakShift);
+  set_dwells(saved.dwell_pll, saved.loss_count, kWeakDwellSc, saved.ambig_epochs, saved.fallback_dwell);
   JitterResult r;
-  range_run(kWeakCn0, 1, kJitterEpochs, r);
+  range_run(kWeakCn0, 1, kJitterEpochs, r, 0, lock_p, kCoherentSettle, coherent_p);
   set_dwells(saved.dwell_pll, saved.loss_count, saved.dwell_sc, saved.ambig_epochs, saved.fallback_dwell);
+  set_disc_settings(saved_disc.cn0_scale, saved_disc.shift);
+  bandwidths[lock_p] = saved_lock;
+  profiles[lock_p] = lnt::design_profile(saved_lock, lnt::dll_gain_pilot(4));
+  program_profile(lock_p);
+  bandwidths[coherent_p] = saved_coherent;
+  profiles[coherent_p] = lnt::design_profile(saved_coherent, gain);
+  program_profile(coherent_p);
   if (!r.coherent || r.samples == 0) {
     note("MISS row %2u weak signal %.0f dB-Hz 1 ms: COHERENT not held to the measurement (state %s)", kWeakRow,
          kWeakCn0, lnt::state_name(r.final_state));
@@ -2267,24 +2317,30 @@ void Bench::test_weak_signal() {
                  lnt::state_name(r.final_state));
     return;
   }
-  const double rms = std::sqrt(r.sum_sq / r.samples);
-  const double twin = std::sqrt(r.twin_sum_sq / r.samples);
+  const double n = r.samples;
+  const double rms = std::sqrt(r.sum_sq / n);
+  const double twin = std::sqrt(r.twin_sum_sq / n);
   const double ratio = twin > 0.0 ? rms / twin : INFINITY;
+  const double chip_rate = r.epochs ? double(r.right_chip) / r.epochs : 0.0;
   const bool kept = r.left_coherent == 0 && r.epochs >= kJitterEpochs;
-  const bool hit = kept && ratio <= kJitterRatioLimit;
+  const bool hit = kept && ratio <= kJitterRatioLimit && chip_rate >= kRightChipRequired;
   note("%srow %2u weak signal %.0f dB-Hz 1 ms: range RMS %.4f T_s (%.3f m, bias %+.4f T_s), model %.4f T_s "
-       "(%.3f m, bias %+.4f T_s), ratio %.3f (limit %.2f); code RMS %.4f tick, model %.4f; right subcarrier chip "
-       "in %.1f%% of the epochs; %u dumps over %u epochs%s",
-       hit ? "" : "MISS ", kWeakRow, kWeakCn0, rms, rms * kMetresPerTs, r.sum / r.samples, twin,
-       twin * kMetresPerTs, r.twin_sum / r.samples, ratio, kJitterRatioLimit, std::sqrt(r.code_sum_sq / r.samples),
-       std::sqrt(r.twin_code_sum_sq / r.samples), r.epochs ? 100.0 * r.right_chip / r.epochs : 0.0, r.samples,
-       r.epochs, kept ? "" : ", left COHERENT");
+       "(%.3f m, bias %+.4f T_s), ratio %.3f (limit %.2f); code RMS %.4f tick, model %.4f; carrier RMS %.4f cycle, "
+       "model %.4f; right subcarrier chip in %u of %u epochs (%.1f%%); %u dumps over %u epochs%s",
+       hit ? "" : "MISS ", kWeakRow, kWeakCn0, rms, rms * kMetresPerTs, r.sum / n, twin, twin * kMetresPerTs,
+       r.twin_sum / n, ratio, kJitterRatioLimit, std::sqrt(r.code_sum_sq / n), std::sqrt(r.twin_code_sum_sq / n),
+       std::sqrt(r.carrier_sum_sq / n), std::sqrt(r.twin_carrier_sum_sq / n), r.right_chip, r.epochs,
+       100.0 * chip_rate, r.samples, r.epochs, kept ? "" : ", left COHERENT");
   check_figure(kept,
                "weak signal %.0f dB-Hz 1 ms: %u of %u epochs measured, %u records outside COHERENT after it, final "
                "state %s", kWeakCn0, r.epochs, kJitterEpochs, r.left_coherent, lnt::state_name(r.final_state));
   check_figure(ratio <= kJitterRatioLimit,
                "weak signal %.0f dB-Hz 1 ms: range jitter %.3f of the floating-point model's, limit %.2f", kWeakCn0,
                ratio, kJitterRatioLimit);
+  // The right chip at target 3's rate for 45 dB-Hz, over the row's epochs
+  check_figure(chip_rate >= kRightChipRequired,
+               "weak signal %.0f dB-Hz 1 ms: right subcarrier chip in %.2f%% of %u epochs, at least %.1f%% needed",
+               kWeakCn0, 100.0 * chip_rate, r.epochs, 100.0 * kRightChipRequired);
 }
 
 // A mode 1 channel run from a handoff 485.6 Hz and 0.015 tick off, and the
