@@ -1,6 +1,7 @@
 // Target 4 in the floating-point loop model with the lock sequence
 #include <algorithm>
 #include <array>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <string>
@@ -18,6 +19,7 @@ constexpr uint64_t kBaseSeed = 0x4C4E5434ull;
 // requirement itself asks for 95%
 constexpr unsigned kModelRequired = 194;
 constexpr double kRateRequired = 0.95;
+constexpr unsigned kWeakTrials = 50;
 
 unsigned percentile(std::vector<unsigned> values, unsigned percent) {
   if (values.empty()) return 0;
@@ -83,6 +85,83 @@ unsigned run_mode(unsigned mode, const lnt::LockSettings &settings, unsigned tri
   return hits;
 }
 
+// Weak-signal trials of mode 5 at 30 dB-Hz from a small handoff error: the
+// goal is COHERENT within kWeakLimit epochs, then the channel must hold it on
+// the right chip for kWeakHold epochs
+constexpr double kWeakCn0 = 30.0;
+constexpr unsigned kWeakLimit = 8000;
+constexpr unsigned kWeakHold = 3000;
+
+void run_weak(const lnt::LockSettings &settings, unsigned trials, double error_hz, double code_ticks) {
+  std::printf("weak signal: %u trials in mode 5 at %.0f dB-Hz from +-%.0f Hz and +-%.2f tick, COHERENT within %u "
+              "epochs, then %u epochs held\n",
+              trials, kWeakCn0, error_hz, code_ticks, kWeakLimit, kWeakHold);
+  unsigned weak = 0;
+  unsigned declared = 0;
+  unsigned coherent = 0;
+  unsigned right = 0;
+  unsigned held = 0;
+  std::vector<unsigned> to_goal;
+  double carrier_sq = 0.0;
+  double code_sq = 0.0;
+  double combined_sq = 0.0;
+  unsigned samples = 0;
+  std::string misses;
+  for (unsigned trial = 0; trial < trials; ++trial) {
+    const uint64_t seed = kBaseSeed + 0x9E3779B97F4A7C15ull * (trial + 1001);
+    lnt::Rng draw(seed);
+    const double doppler = 6000.0 * draw.uniform() - 3000.0;
+    const lnt::ChannelSetup setup =
+        lnt::lock_trial_setup(lnt::kModeJoint, trial, draw.next(), kWeakCn0, (trial & 1) ? error_hz : -error_hz,
+                              (trial & 2) ? code_ticks : -code_ticks, doppler);
+    lnt::LockChannel channel(setup, settings);
+    while (channel.epochs() < kWeakLimit && channel.result().goal_epoch < 0 && channel.step()) {
+    }
+    const lnt::LockResult r = channel.result();
+    if (r.weak_choice) ++weak;
+    if (r.lock_epoch >= 0) ++declared;
+    const bool reached = r.goal_epoch >= 0;
+    const bool chip = reached && !r.decisions.empty() && r.decisions.back().chip_error == 0;
+    if (reached) {
+      ++coherent;
+      to_goal.push_back(unsigned(r.goal_epoch));
+    }
+    if (chip) ++right;
+    unsigned outside = 0;
+    unsigned on_chip = 0;
+    unsigned steps = 0;
+    const unsigned until = channel.epochs() + kWeakHold;
+    while (reached && channel.epochs() < until && channel.step()) {
+      if (channel.state() != lnt::kStateCoherent) ++outside;
+      const double combined = channel.generator().combined_error(channel.nco());
+      if (std::fabs(combined) < 0.5) ++on_chip;
+      double carrier = channel.generator().carrier_error_cycles(channel.nco());
+      carrier -= std::floor(2.0 * carrier + 0.5) / 2.0;
+      const double code = channel.generator().code_error_ticks(channel.nco());
+      ++steps;
+      carrier_sq += carrier * carrier;
+      code_sq += code * code;
+      combined_sq += combined * combined;
+    }
+    samples += steps;
+    const bool kept = reached && channel.epochs() >= until && outside == 0 && on_chip == steps;
+    if (kept) ++held;
+    if (!kept) {
+      misses += " " + std::to_string(trial) + " (" +
+                (reached ? (chip ? "left the chip or COHERENT" : "wrong chip") : lnt::state_name(r.final_state)) + ")";
+    }
+  }
+  const double n = samples ? double(samples) : 1.0;
+  std::printf("weak signal summary: %u of %u on weak-signal profiles, %u declared PLL lock, %u reached COHERENT "
+              "(median %u epochs), %u on the right chip, %u held COHERENT on the right chip for %u epochs\n",
+              weak, trials, declared, coherent, percentile(to_goal, 50), right, held, kWeakHold);
+  std::printf("weak signal RMS over the %u epochs after COHERENT of the trials that reached it: carrier %.4f cycle, code %.4f tick (%.3f T_s), combined delay "
+              "%.3f T_s, against a chip half width of 0.5 T_s\n",
+              kWeakHold, std::sqrt(carrier_sq / n), std::sqrt(code_sq / n), 14.0 * std::sqrt(code_sq / n),
+              std::sqrt(combined_sq / n));
+  std::printf("weak signal misses:%s\n\n", misses.empty() ? " none" : misses.c_str());
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -91,6 +170,9 @@ int main(int argc, char **argv) {
   const lnt::LockSettings settings = lnt::lock_settings();
   const unsigned joint = run_mode(lnt::kModeJoint, settings, trials);
   for (unsigned mode = lnt::kModeB1iLegacy; mode <= lnt::kModeB1cDataPilot; ++mode) run_mode(mode, settings, trials);
+  const unsigned weak_trials = trials == kTrials ? kWeakTrials : trials;
+  run_weak(settings, weak_trials, 5.0, 0.05);
+  run_weak(settings, weak_trials, 10.0, 0.05);
   const unsigned required = trials == kTrials ? kModelRequired : unsigned(kRateRequired * trials + 0.999);
   const bool pass = joint >= required;
   std::printf("%s  target4-model: mode 5 %u of %u reach COHERENT within %u epochs, %u needed before the RTL "
