@@ -484,6 +484,18 @@ void LockChannel::sequence(const Record &record) {
       }
       break;
     case kStateAmbiguity: {
+      // COHERENT begins once the chip slew has landed, so that no record of
+      // COHERENT carries the chip from before the decision
+      if (decided_) {
+        if (code_landed()) {
+          decided_ = false;
+          dll_open_ = false;
+          clear_dll_ = true;
+          enter(kStateCoherent);
+          if (result_.goal_epoch < 0) result_.goal_epoch = int(epochs_);
+        }
+        break;
+      }
       // Residual window while the code stands still
       const double r = double(intg.force.delay_resid) / kAngleScale;
       if (code_landed() && intg.force.slew_count == 0) {
@@ -513,10 +525,7 @@ void LockChannel::sequence(const Record &record) {
         result_.decisions.push_back(d);
         issue_slew(slew_ts / kTsPerTick);
         fine_ = false;
-        dll_open_ = false;
-        clear_dll_ = true;
-        enter(kStateCoherent);
-        if (result_.goal_epoch < 0) result_.goal_epoch = int(epochs_);
+        decided_ = true;
       } else if (in_state_ >= settings_.bound_ambiguity + bound_margin()) {
         enter(kStateFallback);
       }

@@ -28,9 +28,9 @@ struct LockSettings {
   LoopBandwidths pull_weak;
   LoopBandwidths lock_weak;
   LoopBandwidths coherent_weak;
-  double weak_cn0 = 34.0;
+  double weak_cn0 = 34.5;
   double weak_hysteresis = 1.0;
-  unsigned choice_records = 24;
+  unsigned choice_records = 28;
   // Signal share w of the FLL's E, P and L products, (A/2)^2 w for a prompt
   // amplitude A, measured in the model at 40 dB-Hz with the code and carrier
   // on the truth for B1I at S_I = 8 (1 + 2 R^2 = 2.125 for an ideal chip)
@@ -270,6 +270,7 @@ class LockChannel {
   PowerCodeEstimate code_b1i_;
   PowerCodeEstimate code_pilot_;
   bool fine_ = false;
+  bool decided_ = false;  // the AMBIGUITY slew is issued and not yet landed
   // Residual window referred to its first sample
   unsigned resid_count_ = 0;
   double resid_first_ = 0.0;

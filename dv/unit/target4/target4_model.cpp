@@ -37,6 +37,8 @@ unsigned run_mode(unsigned mode, const lnt::LockSettings &settings, unsigned tri
   unsigned decisions = 0;
   unsigned wrong = 0;
   unsigned false_locks = 0;
+  unsigned weak = 0;
+  double lowest_choice = INFINITY;
   std::vector<unsigned> to_goal;
   std::array<std::vector<unsigned>, 9> in_state;
   std::string misses;
@@ -44,6 +46,8 @@ unsigned run_mode(unsigned mode, const lnt::LockSettings &settings, unsigned tri
     const lnt::LockTrial t = lnt::run_lock_trial(mode, trial, kBaseSeed, kCn0, settings, kEpochLimit);
     const lnt::LockResult &r = t.result;
     false_locks += r.false_locks;
+    if (r.weak_choice) ++weak;
+    if (r.choice_epoch >= 0) lowest_choice = std::min(lowest_choice, r.choice_cn0);
     for (const lnt::AmbiguityDecision &d : r.decisions) {
       ++decisions;
       if (d.chip_error != 0) ++wrong;
@@ -81,6 +85,10 @@ unsigned run_mode(unsigned mode, const lnt::LockSettings &settings, unsigned tri
                 percentile(in_state[s], 50), percentile(in_state[s], 95));
   }
   if (joint) std::printf("mode %u AMBIGUITY decisions: %u, wrong chip %u\n", mode, decisions, wrong);
+  if (lowest_choice < INFINITY) {
+    std::printf("mode %u profile choice: %u of %u trials took the weak-signal profiles, lowest C/N0 of the choice "
+                "%.1f dB-Hz\n", mode, weak, trials, lowest_choice);
+  }
   std::printf("mode %u misses:%s\n\n", mode, misses.empty() ? " none" : misses.c_str());
   return hits;
 }
@@ -97,6 +105,7 @@ void run_weak(const lnt::LockSettings &settings, unsigned trials, double error_h
               "epochs, then %u epochs held\n",
               trials, kWeakCn0, error_hz, code_ticks, kWeakLimit, kWeakHold);
   unsigned weak = 0;
+  double highest_choice = -INFINITY;
   unsigned declared = 0;
   unsigned coherent = 0;
   unsigned right = 0;
@@ -119,6 +128,7 @@ void run_weak(const lnt::LockSettings &settings, unsigned trials, double error_h
     }
     const lnt::LockResult r = channel.result();
     if (r.weak_choice) ++weak;
+    highest_choice = std::max(highest_choice, r.choice_cn0);
     if (r.lock_epoch >= 0) ++declared;
     const bool reached = r.goal_epoch >= 0;
     const bool chip = reached && !r.decisions.empty() && r.decisions.back().chip_error == 0;
@@ -152,6 +162,7 @@ void run_weak(const lnt::LockSettings &settings, unsigned trials, double error_h
     }
   }
   const double n = samples ? double(samples) : 1.0;
+  std::printf("weak signal profile choice: highest C/N0 of the choice %.1f dB-Hz\n", highest_choice);
   std::printf("weak signal summary: %u of %u on weak-signal profiles, %u declared PLL lock, %u reached COHERENT "
               "(median %u epochs), %u on the right chip, %u held COHERENT on the right chip for %u epochs\n",
               weak, trials, declared, coherent, percentile(to_goal, 50), right, held, kWeakHold);
