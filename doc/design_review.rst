@@ -329,9 +329,12 @@ closed-loop tests found in the built design follow in a table of their own.
      - Serious
      - Lock indicators are noise-corrected and their windows grow with the
        C/N0 estimate. The AMBIGUITY limit is on the code estimate's standard
-       error from its own sample spread.
-     - test_lock_model L4 (lock, the right chip and 2000 epochs of COHERENT
-       at 30 dB-Hz)
+       error from its own sample spread, and the estimate uses the power E-L,
+       whose slope holds at low C/N0. Below 34.5 dB-Hz the channel takes
+       weak-signal profiles without FLL or frequency pull.
+     - test_lock_model L4 (lock, the right chip and 3,000 epochs of COHERENT
+       at 30 dB-Hz); make target4-model (50 weak-signal trials from 5 Hz and
+       50 from 10 Hz)
    * - L5. With the B1I prompt locked and the pilot 0.2 cycle off, stepping
        both carriers by the same 0.2 cycle left the subcarrier 0.4 T_s off,
        and near a quarter cycle the branch started on its unstable edge.

@@ -12,7 +12,9 @@ convergence passes, and its dwell is only an upper bound. The carrier loop
 moves from the B1I prompt to the pilot prompt without a new pull-in, because
 each NCO is stepped by the offset its own prompt shows. The code is corrected
 from averaged E-L while the PLL settles, and AMBIGUITY decides as soon as the
-code estimate is good enough for a wrong chip in under 0.1% of decisions.
+code estimate is good enough for a wrong chip in under 0.1% of decisions. A
+channel that reads under 34.5 dB-Hz early in PULL_IN runs on weak-signal
+profiles without a frequency pull, which carry it to COHERENT at 30 dB-Hz.
 
 This note gives the states, their tests and bounds, and the figures the model
 reaches. Target 4 itself, the discriminators and the loop filters are those of
@@ -34,13 +36,20 @@ declared, and the channel stays in PLL_LOCK.
      - Loops
      - Exit test
      - Upper bound
+   * - PULL_IN, profile choice (modes 1, 2 and 5)
+     - FLL held (FREQ profile without FLL), DLL closed, coarse code
+       corrections
+     - 28 records after the first coarse correction landed: weak-signal
+       profiles if the choice reads under 34.5 dB-Hz
+     - (part of the PULL_IN bound)
    * - PULL_IN, frequency pull
-     - FLL on e_f (FREQ profile), DLL closed, coarse code corrections
+     - FLL on e_f (FREQ profile), DLL closed, coarse code corrections. Left out
+       on the weak-signal profiles
      - FLL frequency of the window under 100 Hz in 2 consecutive windows
      - 60 epochs, then the PLL closes anyway
    * - PULL_IN
-     - PLL on the pull-in prompt with the FLL on e_fl (PULLIN profile), DLL
-       closed, coarse code corrections
+     - PLL on the pull-in prompt with the FLL on e_fl (PULLIN profile), or the
+       PLL alone (PULLIN weak), DLL closed, coarse code corrections
      - Lock indicator at least 0.6 in 2 consecutive windows, the last coarse
        correction under 0.03 tick and landed, and no false lock
      - 200 epochs plus the window margin, then REACQ
@@ -58,7 +67,8 @@ declared, and the channel stays in PLL_LOCK.
      - As PLL_LOCK
      - Standard error of the code estimate under T_s / (2 z m), with z = 3.29
        for a 0.1% wrong-chip rate and a margin m = 1.3, and a residual window
-       of 6 records
+       of 6 records (100 on the weak-signal profiles). COHERENT begins when the
+       chip slew has landed
      - 400 epochs plus the window margin, then FALLBACK
    * - COHERENT
      - COHERENT profile, DLL closed, coherent subcarrier discriminator
@@ -138,10 +148,25 @@ one made after the frequency pull is under 0.03 tick, at least 2 and at most
 12 of them.
 
 From the hand-over to COHERENT, in mode 5, the DLL is held open and the fine
-estimate keeps one growing window of B1I E-L and one of pilot E-L (gain
-``(32 - 3 S_C) / 48`` tick). The two means are weighted by their own standard
-errors, which come from the sample spread, so the weights follow the C/N0
-without a table. A fine correction is applied whenever the estimate is more
+estimate keeps one growing window of B1I E-L and one of pilot E-L. It uses the
+power E-L rather than the normalized one, because the slope of
+``(|E| - |L|) / (|E| + |L|)`` falls with the C/N0, to 0.37 of its nominal
+value for B1I at 30 dB-Hz and 1 ms, so an estimate built on it reads the code
+error at a third of its size. Each record gives
+
+::
+
+   a_k = |E|^2 - |L|^2,   b_k = |E|^2 + |L|^2 - 2 |N|^2
+
+and the samples are ``y_k = c a_k + M_k`` with ``c = (g / 2) / mean(b)`` over
+the whole window, g being the slope of the normalized E-L in the linear
+region (``(32 - S_I) / 32`` tick for B1I, ``(32 - 3 S_C) / 48`` for the
+pilot). The noise term of b has the mean 2 ``|N|^2`` because every correlator
+carries the same noise power, and that of a has none, so the slope of y holds
+at any C/N0. The window keeps the sums of a, a^2, a M, M, M^2 and b, from
+which the mean and the spread of y follow for the final c. The two means are
+weighted by their own standard errors, which come from the sample spread, so
+the weights follow the C/N0 without a table. A fine correction is applied whenever the estimate is more
 than 3 standard errors from zero. Slews run at 1/1024 tick per sample
 (``SLEW_RATE`` = 2^22), so half a tick takes 512 samples and a slew resolves
 1/1024 tick (0.014 T_s).
@@ -193,6 +218,83 @@ limit, which favours a spread that reads low. Without it the model's 200
 trials gave 2 wrong chips, at 3.3 and 3.5 estimated standard errors. The
 channel then enters COHERENT, where the DLL closes on the COHERENT profile.
 
+Weak signals
+============
+
+The loops of the first design were set for 40 dB-Hz. At 30 dB-Hz, with 1 ms
+integrations, the prompt's SNR per record is about 1, and the FLL's frequency
+noise decides the design. For a cross-product FLL over an interval T the
+frequency jitter is
+
+::
+
+   sigma_f = 1 / (2 pi T) * sqrt(4 B_F / (C/N0) * (1 + 1 / (T C/N0)))   [Hz]
+
+which at 30 dB-Hz gives 64 Hz for the 20 Hz FLL on e_fl (T = 1 ms), 156 Hz for
+it on e_f (T = 0.5 ms), and still 14 Hz for a 1 Hz FLL on e_fl, against 15 Hz
+for the 20 Hz FLL at 40 dB-Hz. The FLL adds this noise to the frequency state,
+and with the strong profiles the pull-in PLL did not hold phase lock at
+30 dB-Hz (case L4 failed so). The weak-signal profiles therefore run without
+an FLL and without a frequency pull, and a weak channel must be handed off
+within the PLL's own pull-in range.
+
+The PLL jitter of a two-quadrant loop of bandwidth B is
+
+::
+
+   sigma^2 = B / (C/N0) * (1 + 1 / (2 T C/N0))   [rad^2]
+
+and stays under 15 degrees (3 sigma within the 45 degrees of the
+discriminator) at 30 dB-Hz for B up to 40 Hz on the B1I prompt. The pull-in
+PLL is 25 Hz (B T = 0.025, 11 degrees), as wide as that leaves room for, since
+it alone pulls the frequency in. The tracking loops on the pilot prompt, whose
+C/N0 is 0.7 dB below the channel's, are 10 Hz second-order loops (B T = 0.01,
+8 degrees or 0.022 cycle). They have no rate term, so no frequency-rate state
+wanders in them.
+
+Profile choice
+--------------
+
+The prompt's C/N0 estimate cannot make the choice at the start of PULL_IN.
+Half a tick of code error takes 6 dB from the B1I prompt and a 500 Hz
+frequency error another 3.9 dB, so a 40 dB-Hz channel at the corner of
+target 4 reads as weak as a 30 dB-Hz one. The choice is instead made on the
+FLL's sums over 28 records that start when the first coarse correction has
+landed, with the FLL held. Each record's cross and dot are the real and
+imaginary parts of ``sum(h2 conj(h1))`` over E, P and L of its two half-epoch
+sums, whose mean is ``(A/2)^2 w`` for a prompt amplitude A, and the noise
+correlator's ``|N|^2`` has the mean ``2 sigma^2``, so
+
+::
+
+   C/N0 = 10 log10(4 |sum(dot + j cross)| / (w sum(|N|^2))) + 30   [dB-Hz]
+
+A 500 Hz error lowers this by only 0.9 dB. w = 1.93 is the signal share of the
+three B1I products at ``S_I`` = 8, measured in the model with the code and
+carrier on the truth (``1 + 2 R^2`` = 2.125 for an ideal chip). Below
+34.5 dB-Hz the channel takes the weak-signal profiles and closes its PLL at
+once. After PULL_IN the choice follows the prompt's C/N0 estimate, weak below
+33.5 dB-Hz and strong above 35.5 dB-Hz.
+
+In ``make target4-model`` the choice read at least 35.6 dB-Hz in every trial
+of modes 1, 2 and 5 at 40 dB-Hz, and at most 34.0 dB-Hz in the 100 weak-signal
+trials at 30 dB-Hz. Modes 3 and 4 pull in on the pilot prompt, where one
+coarse correction still leaves enough code error for a 40 dB-Hz channel to
+read as low as 27 dB-Hz, so they keep the present profiles. Holding the FLL
+for the choice makes PULL_IN of modes 1, 2 and 5 about 35 epochs longer.
+
+AMBIGUITY on weak signals
+-------------------------
+
+At 30 dB-Hz the code estimate needs thousands of records from the hand-over
+to reach the standard error of the AMBIGUITY test, so AMBIGUITY often runs
+into its bound, falls back and decides in a later pass. The estimate keeps
+growing through FALLBACK, so no record is lost. The residual r carries the
+subcarrier error, which at that C/N0 is no longer small against T_s/2 and
+changes over the 100 ms or so of the subcarrier branch's response, so the
+weak channel averages 100 residuals and its lock profile's subcarrier branch
+is 2 Hz.
+
 Profiles
 ========
 
@@ -225,6 +327,21 @@ Profiles
      - off
      - 0.1 Hz
      - 5 Hz
+   * - PULLIN weak
+     - 25 Hz, second order
+     - off
+     - 2 Hz
+     - open
+   * - LOCK weak
+     - 10 Hz, second order
+     - off
+     - 1 Hz (open in mode 5)
+     - 2 Hz
+   * - COHERENT weak
+     - 10 Hz, second order
+     - off
+     - 0.1 Hz
+     - 2 Hz
 
 A profile without a rate term clears the rate state of the loop before it. The
 third-order LOCK loop's rate state wanders by some 10 to 40 Hz/s at 40 dB-Hz,
@@ -239,7 +356,8 @@ Doppler drawn over plus or minus 3 kHz, handoff errors at the corners of the
 envelope (plus or minus 500 Hz and plus or minus half a tick, the signs taken
 from the trial number as on the loop bench), one epoch per integration, and
 the same trials in every mode. A trial succeeds on COHERENT in mode 5 and on
-PLL lock declared in the other modes, within 400 epochs of the handoff.
+PLL lock declared in the other modes, within 400 epochs of the handoff. No
+trial took the weak-signal profiles.
 
 .. list-table::
    :header-rows: 1
@@ -251,15 +369,15 @@ PLL lock declared in the other modes, within 400 epochs of the handoff.
      - Misses
    * - 5
      - 200 of 200
-     - 197, 229 epochs
+     - 254, 285 epochs
      - none
    * - 1
      - 200 of 200
-     - 120, 138 epochs
+     - 158, 179 epochs
      - none
    * - 2
      - 200 of 200
-     - 124, 151 epochs
+     - 160, 183 epochs
      - none
    * - 3
      - 199 of 200
@@ -282,18 +400,18 @@ Epochs spent in each state by the trials that succeeded:
      - SC_ENABLE
      - AMBIGUITY
    * - 5
-     - 103, 123
-     - 20, 39
+     - 137, 159
+     - 20, 37
      - 1, 1
-     - 71, 92
+     - 94, 122
    * - 1
-     - 102, 120
+     - 138, 158
      - 16, 32
      -
      -
    * - 2
-     - 103, 123
-     - 20, 40
+     - 137, 159
+     - 20, 38
      -
      -
    * - 3 and 4
@@ -305,7 +423,44 @@ Epochs spent in each state by the trials that succeeded:
 Each pair is the median and the 95th percentile. All 200 AMBIGUITY decisions
 of mode 5 chose the right chip. In modes 3 and 4 one trial was caught in a
 false lock and pulled in again. SC_ENABLE passes on its first record because
-its windows have been filling since the hand-over.
+its windows have been filling since the hand-over. Before the profile choice
+and the power E-L estimate, mode 5 took a median of 197 epochs, and modes 1
+and 2 took 120 and 124.
+
+The same program runs 50 weak-signal trials of mode 5 at 30 dB-Hz from each of
+two handoff errors, with the Doppler drawn as above and the code 0.05 tick
+off. A trial must reach COHERENT within 8,000 epochs and then hold it on the
+right chip for 3,000 epochs. The RMS errors are over those 3,000 epochs of the
+trials that reached COHERENT.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 14 14 28
+
+   * - Handoff
+     - Weak profiles
+     - COHERENT (median epochs)
+     - Right chip
+     - Held 3,000 epochs
+     - RMS carrier, code, combined delay
+   * - 5 Hz
+     - 50 of 50
+     - 50 (3,421)
+     - 50
+     - 50
+     - 0.029 cycle, 0.0063 tick (0.088 T_s), 0.037 T_s
+   * - 10 Hz
+     - 50 of 50
+     - 46 (3,772)
+     - 46
+     - 46
+     - 0.029 cycle, 0.0069 tick (0.096 T_s), 0.038 T_s
+
+The 4 misses from 10 Hz ended in REACQ, so the weak channel's pull-in range
+is about 10 Hz. The code error of 0.0063 tick RMS is 0.088 T_s against the
+half width of a chip of 0.5 T_s. The carrier RMS is above the 0.022 cycle of
+the jitter formula, which does not count the fall of the discriminator's gain
+at an SNR near 1.
 
 The model tests (``make test``, model test_lock_model) check each review
 finding:
@@ -327,31 +482,78 @@ finding:
    * - L3
      - 24 trials at 40 dB-Hz, frequency and code at the PULL_IN exit, and
        10,000 epochs of one channel
-     - PULL_IN exits within 12.1 Hz and 0.077 tick, no loss and no exit from
+     - PULL_IN exits within 15.0 Hz and 0.056 tick, no loss and no exit from
        COHERENT in 10,000 epochs
    * - L4
-     - mode 5 at 30 dB-Hz from 5 Hz and 0.05 tick
-     - fails, see below
+     - 2 runs of mode 5 at 30 dB-Hz from 5 Hz and 0.05 tick, each on the
+       weak-signal profiles, to COHERENT and then 3,000 epochs
+     - lock declared at epochs 1,376 and 1,438, COHERENT at 3,756 and 4,246,
+       every epoch after it on the right chip and in COHERENT; RMS carrier
+       0.028 and 0.034 cycle, code 0.021 and 0.064 T_s, combined delay 0.051
+       and 0.030 T_s
    * - L5
      - pilot offset swept over the half cycle in steps of 0.05 cycle
-     - carrier within 0.05 cycle and subcarrier within 0.09 T_s after the step
+     - carrier within 0.055 cycle and subcarrier within 0.075 T_s after the
+       step
 
 Cases L1, L2, L3 and L5 were also run once against a copy of the model with
 the flawed rule of their finding, and each failed there: averaging c - s
 (1 wrong chip in 12), corrections that do not refer out the DLL (each landed
 0.06 to 0.10 tick off), single windows with a loss threshold on the 40 dB-Hz
 tail (lock lost after 140 epochs), and both carriers stepped by the pilot's
-offset (subcarrier up to 0.5 T_s off). L4 with windows fixed at their 40 dB-Hz
-length failed as well, but so does the present sequence, so that run shows
-nothing.
+offset (subcarrier up to 0.5 T_s off). Those runs were made before the
+weak-signal profiles and were not repeated. L4 failed on the strong profiles
+alone: the 40 Hz pull-in PLL beside the 20 Hz FLL on the 1 ms B1I prompt did
+not pass two lock-indicator windows within the PULL_IN bound, and the channel
+went to REACQ.
 
-At 30 dB-Hz the sequence does not reach lock. The 40 Hz pull-in PLL on the
-1 ms B1I prompt does not hold phase lock through two windows of 400 records
-within the PULL_IN bound, and the channel goes to REACQ. The windows and the
-AMBIGUITY limit scale with C/N0 as designed, but the pull-in profile does not.
-A pull-in profile chosen by the C/N0 estimate, with a narrower PLL, is the
-next step, so the rule that thresholds hold from 30 dB-Hz up is met by the
-tests' design and not yet shown by a run.
+Weak-signal row of target 3
+===========================
+
+On the loop bench the RTL of lnt_disc, lnt_loop and lnt_chan_seq tracks a
+mode 5 channel that pulls in at 45 dB-Hz and drops to 30 dB-Hz when COHERENT
+is reached, against its floating-point twin on the same noise (row 12 of
+``make loop-ends``). The RTL sequence has no profile choice, so the row's
+setting stands for the weak-signal profiles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Setting
+     - Target 3
+     - Weak-signal row
+   * - ``DISC_LOCK_FILTER.SHIFT``
+     - 4
+     - 8
+   * - ``SEQ_DWELL_SC``
+     - 50
+     - 1,500
+   * - Lock thresholds (PLL, subcarrier, C/N0) and ``SEQ_LOSS_COUNT``
+     - 0.25, 0.25, 20 dB-Hz and 20
+     - unchanged
+   * - LOCK profile
+     - PLL 15 Hz third order, DLL 1 Hz, subcarrier 5 Hz
+     - PLL 15 Hz second order, DLL 1 Hz, subcarrier 2 Hz
+   * - COHERENT profile
+     - PLL 10 Hz third order, DLL 1 Hz, subcarrier 5 Hz
+     - PLL 10 Hz second order, DLL 0.1 Hz, subcarrier 2 Hz
+
+With a shift of 4 the 1 ms metrics fell below their thresholds for more than
+20 epochs and the channel left COHERENT. A shift of 8 smooths them over 256
+records, so the thresholds and the loss count stay. The RTL's DLL stays closed
+before COHERENT, and the pull-in leaves its rate state some 0.04 tick/s off,
+which a 0.1 Hz DLL worked off only over seconds, on the wrong chip. The longer
+SEQ_DWELL_SC keeps the 1 Hz LOCK DLL in charge until that rate has settled.
+
+Result (``make loop-ends``, seed 1): range RMS 0.0256 T_s (0.268 m) against
+the model's 0.0258 T_s, a ratio of 0.992 (target at most 1.10), code RMS
+0.0112 tick against the model's 0.0092, carrier RMS 0.0277 cycle, and the
+right subcarrier chip in all 3,000 epochs. On target 3's own setting the row
+left COHERENT within about 100 epochs, and with ``SEQ_LOSS_COUNT`` 200 alone
+it held COHERENT at a ratio of 1.018 with the right chip in only 65% of the
+epochs. The rows of ``make target3`` at 30 dB-Hz still run on target 3's
+setting.
 
 What the RTL needs
 ==================
@@ -365,9 +567,19 @@ lnt_loop do today:
 * windowed sums of ``Re(P)^2 - Im(P)^2`` and ``|P|^2 - n`` for the PLL prompt
   and the B1I prompt, with the window length from the C/N0 estimate;
 * the FLL's cross and dot summed over a window, and their angle;
+* for the profile choice, the FLL's cross and dot and ``|N|^2`` summed over 28
+  records after the first coarse correction, with the FLL held, the magnitude
+  of the complex sum compared with ``w 10^0.45 sum(|N|^2) / 4``, and a second
+  set of profile numbers (PULLIN, LOCK, COHERENT) for weak channels, chosen
+  then and by the C/N0 estimate with hysteresis after PULL_IN;
 * the squared prompt sums of the hand-over;
-* per channel, the moved-code count M and the sums of y and y^2 for each E-L
-  estimate, the residual window, and slews at 2^22.
+* per channel, the moved-code count M and, for each power E-L estimate, the
+  sums of a, a^2, a M, M, M^2 and b, the residual window (6 or 100 records),
+  and slews at 2^22;
+* COHERENT entered once the AMBIGUITY slew has landed, with the DLL's rate
+  state cleared. The model holds the DLL open until then; on the loop bench
+  the rate state the present RTL carries from pull-in made a 0.1 Hz DLL leave
+  the right chip.
 
 The standard errors need a square root and a divide, which the CORDIC's linear
 vectoring gives once per record. The loop bench's ``target4_unit`` still runs

@@ -888,10 +888,10 @@ is met yet.
        to 1.017 at 40 and 50 dB-Hz for all three lengths and at 30 dB-Hz for
        5 and 20 ms. At 30 dB-Hz and 1 ms the channel goes to REACQ on
        target 3's setting, so target3_unit does not measure that row. With
-       the weak-signal setting of Loop bandwidth ranges (SEQ_LOSS_COUNT
-       200), loopends_unit measures it at 1.018, with the right chip in
-       65.0% of the epochs in the RTL and the model alike. The right
-       chip in 10,000 of 10,000 epochs. At 0 Hz apparent B1C Doppler the
+       the weak-signal setting of Loop bandwidth ranges, loopends_unit
+       measures it at 0.992, with the right chip in 3,000 of 3,000 epochs
+       (make loop-ends, row 12). The right chip in 10,000 of 10,000
+       epochs. At 0 Hz apparent B1C Doppler the
        carrier study gives 1.03 to 1.10 at 40 dB-Hz and 1.36 at 50 dB-Hz
        and 1 ms, against at most 1.10
    * - 4
@@ -1076,17 +1076,28 @@ on a new draw of the signal:
        0.1 Hz DLL drifts off with the transient it inherits from the 1 Hz
        DLL of the LOCK profile
 
-The weak-signal setting is therefore target 3's bandwidths and thresholds
-with SEQ_LOSS_COUNT at 200. Row 12 measured with it in the full run: the
-channel holds COHERENT over the 3,000 epochs and the range jitter is 1.018 of
-the model's (0.570 T_s against 0.560 T_s), which meets the 10% rule. The
-range itself is poor: the code error is 0.032 tick RMS, close to T_s/2
-(0.036 tick), so the combined delay takes the right subcarrier chip in only
-65.0% of the epochs, with a bias of +0.34 T_s, in the RTL and the model
-alike. Run alone on another draw, the row gave 0.999 and the right chip in
-60.3% of the epochs. The floating-point model in this
-row takes the RTL's sequencer decisions, so its own lock decisions at
-30 dB-Hz were not run.
+The last outcome is a transient, not the DLL's jitter. With the usual dwells
+COHERENT begins some 100 epochs after the pull-in, whose 2 Hz DLL leaves the
+DLL's rate state about 0.04 tick/s off, and a 0.1 Hz DLL works that off only
+over seconds. The weak-signal setting (doc/lock_sequence.rst, Weak-signal row
+of target 3) therefore holds subcarrier lock for SEQ_DWELL_SC = 1,500 epochs
+on the LOCK profile's 1 Hz DLL first, and tracks in COHERENT on the lock
+model's weak-signal loops: a 10 Hz second-order PLL (with a second-order PLL
+in LOCK too), a 0.1 Hz DLL and a 2 Hz subcarrier branch. The lock metrics are
+smoothed with DISC_LOCK_FILTER.SHIFT 8, so target 3's thresholds and loss
+count of 20 stay. Row 12 also checks the right chip in at least 99.9% of its
+epochs, the rate target 3 asks at 45 dB-Hz.
+
+Row 12 measured with it in the full run: the channel holds COHERENT over the
+3,000 epochs on the right chip in every epoch, and the range jitter is 0.992
+of the model's (0.0256 T_s against 0.0258 T_s). Run alone
+(``make loop-ends LOOP_ENDS_ROW=12 SEED=n``, n = 1 to 12), the row held
+COHERENT and the right chip in every epoch at ratios of 0.91 to 1.03. A
+temporary variant with SEQ_DWELL_SC at 1,000 left the right chip on 3 of
+seeds 1 to 8. The
+floating-point model in this row takes the RTL's sequencer decisions. The
+lock model's own sequence at 30 dB-Hz is measured by make target4-model and
+test_lock_model L4.
 
 
 Invariants and corner cases
