@@ -161,7 +161,7 @@ const LoopBandwidths &LockChannel::bandwidths() const {
 // hysteresis. In PULL_IN a frequency error lowers the estimate (by 3.9 dB at
 // 500 Hz), so PULL_IN keeps the profiles of its first choice.
 void LockChannel::choose_profiles() {
-  if (!chosen_ || state_ == kStatePullIn) return;
+  if (!chosen_ || state_ == kStatePullIn || !mode_has_b1i_data(setup_.config.mode)) return;
   if (!weak_ && disc_cn0_ < settings_.weak_cn0 - settings_.weak_hysteresis) weak_ = true;
   if (weak_ && disc_cn0_ > settings_.weak_cn0 + settings_.weak_hysteresis) weak_ = false;
 }
