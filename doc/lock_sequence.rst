@@ -278,9 +278,11 @@ once. After PULL_IN the choice follows the prompt's C/N0 estimate, weak below
 
 In ``make target4-model`` the choice read at least 35.6 dB-Hz in every trial
 of modes 1, 2 and 5 at 40 dB-Hz, and at most 34.0 dB-Hz in the 100 weak-signal
-trials at 30 dB-Hz. Modes 3 and 4 pull in on the pilot prompt, where one
-coarse correction still leaves enough code error for a 40 dB-Hz channel to
-read as low as 27 dB-Hz, so they keep the present profiles. Holding the FLL
+trials at 30 dB-Hz. Modes 3 and 4 pull in on the pilot prompt, whose
+narrow BOC(1,1) peak still loses so much to the code error left by one
+coarse correction that some 40 dB-Hz channels read under the threshold, so
+they keep the present profiles and no weak-signal sequence is designed for
+them yet. Holding the FLL
 for the choice makes PULL_IN of modes 1, 2 and 5 about 35 epochs longer.
 
 AMBIGUITY on weak signals
@@ -488,7 +490,7 @@ finding:
      - 2 runs of mode 5 at 30 dB-Hz from 5 Hz and 0.05 tick, each on the
        weak-signal profiles, to COHERENT and then 3,000 epochs
      - lock declared at epochs 1,376 and 1,438, COHERENT at 3,756 and 4,246,
-       every epoch after it on the right chip and in COHERENT; RMS carrier
+       every epoch after it on the right chip and in COHERENT. RMS carrier
        0.028 and 0.034 cycle, code 0.021 and 0.064 T_s, combined delay 0.051
        and 0.030 T_s
    * - L5

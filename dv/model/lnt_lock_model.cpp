@@ -126,8 +126,8 @@ LockChannel::LockChannel(const ChannelSetup &setup, const LockSettings &settings
   disc_.reset();
   measure_ = settings_.freq;
   measure_.fll_hz = 0.0;
-  // The pilot modes keep the present profiles: after one coarse correction
-  // the BOC(1,1) prompt still reads a 40 dB-Hz channel as low as 27 dB-Hz
+  // The pilot modes keep the present profiles, because after one coarse
+  // correction the BOC(1,1) prompt still reads some 40 dB-Hz channels as weak
   chosen_ = !mode_has_b1i_data(mode);
   carrier_.restart(settings_.window_min);
   subcarrier_.restart(settings_.window_min);
