@@ -544,8 +544,9 @@ setting stands for the weak-signal profiles:
 With a shift of 4 the 1 ms metrics fell below their thresholds for more than
 20 epochs and the channel left COHERENT. A shift of 8 smooths them over 256
 records, so the thresholds and the loss count stay. The RTL's DLL stays closed
-before COHERENT, and the pull-in leaves its rate state some 0.04 tick/s off,
-which a 0.1 Hz DLL worked off only over seconds, on the wrong chip. The longer
+before COHERENT, and the pull-in leaves its rate state some 0.04 tick/s off
+(read from the mean DLL word in a temporary trace of the row, seed 1), which a
+0.1 Hz DLL worked off only over seconds, on the wrong chip. The longer
 SEQ_DWELL_SC keeps the 1 Hz LOCK DLL in charge until that rate has settled.
 
 Result (``make loop-ends``, seed 1): range RMS 0.0256 T_s (0.268 m) against

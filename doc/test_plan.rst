@@ -1078,8 +1078,8 @@ on a new draw of the signal:
 
 The last outcome is a transient, not the DLL's jitter. With the usual dwells
 COHERENT begins some 100 epochs after the pull-in, whose 2 Hz DLL leaves the
-DLL's rate state about 0.04 tick/s off, and a 0.1 Hz DLL works that off only
-over seconds. The weak-signal setting (doc/lock_sequence.rst, Weak-signal row
+DLL's rate state about 0.04 tick/s off (the mean DLL word in a temporary
+trace of the row), and a 0.1 Hz DLL works that off only over seconds. The weak-signal setting (doc/lock_sequence.rst, Weak-signal row
 of target 3) therefore holds subcarrier lock for SEQ_DWELL_SC = 1,500 epochs
 on the LOCK profile's 1 Hz DLL first, and tracks in COHERENT on the lock
 model's weak-signal loops: a 10 Hz second-order PLL (with a second-order PLL
