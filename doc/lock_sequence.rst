@@ -12,9 +12,10 @@ convergence passes, and its dwell is only an upper bound. The carrier loop
 moves from the B1I prompt to the pilot prompt without a new pull-in, because
 each NCO is stepped by the offset its own prompt shows. The code is corrected
 from averaged E-L while the PLL settles, and AMBIGUITY decides as soon as the
-code estimate is good enough for a wrong chip in under 0.1% of decisions. A
-channel that reads under 34.5 dB-Hz early in PULL_IN runs on weak-signal
-profiles without a frequency pull, which carry it to COHERENT at 30 dB-Hz.
+code estimate is good enough for a wrong chip in under 0.1% of decisions. In
+modes 1, 2 and 5 a channel that reads under 34.5 dB-Hz early in PULL_IN runs
+on weak-signal profiles without a frequency pull, which carry it to COHERENT
+at 30 dB-Hz.
 
 This note gives the states, their tests and bounds, and the figures the model
 reaches. Target 4 itself, the discriminators and the loop filters are those of
