@@ -659,13 +659,15 @@ void run_psum_loss(Bench &tb) {
     for (const lnt::Symbol &symbol : model.symbols()) channels[symbol.channel].symbols.push_back(symbol);
   };
 
-  // Mode 4 data symbols span the 10 epochs of a B1C primary period. The
-  // signal starts 7.3 epochs into a period, so the channels can start in its
-  // last epoch and their first symbol opens at the next edge.
+  // Mode 4 data symbols span the 10 epochs of a B1C primary period, so no
+  // symbol, and with it no stall of lnt_dump, comes earlier than 10 epochs
+  // after the start. The signal starts 7.8 epochs into a period, so the
+  // period's last epoch begins 1.2 epochs in, just after the set-up writes,
+  // the channels start in it and their first symbol opens at the next edge.
   lnt::Rng &rng = tb.rng;
   lnt::SatelliteParams satellite = aligned_satellite(rng, 0.3 * lnt::kTicksPerEpoch);
   satellite.start_tick = std::floor(satellite.start_tick / lnt::kB1cTicks) * lnt::kB1cTicks +
-                         7.3 * lnt::kTicksPerEpoch;
+                         7.8 * lnt::kTicksPerEpoch;
   h.start_signal({satellite}, kEpochSpacingMin, kEpochSpacingMax);
   h.write(LNT_CTRL, LNT_CTRL_TRACK_EN);
   h.load_satellite(0);
@@ -730,7 +732,9 @@ void run_psum_loss(Bench &tb) {
   tb.hold_symbols = false;
   note("symbol output held from sample %" PRIu64 " to %" PRIu64, loss_window.from,
        loss_window.until);
-  h.wait_samples(3 * kEpochSampleCount);
+
+  // The LOST records close at the first dump after the release
+  h.wait_samples(2 * kEpochSampleCount);
 
   bool all_zero = true;
   const unsigned others[] = {LNT_CNT_FIFO_OVERFLOW,    LNT_CNT_SAMPLE_GAP,     LNT_CNT_CHIP_UNDERRUN,
@@ -772,6 +776,7 @@ void run_psum_loss(Bench &tb) {
           overflow, tally.lost);
   }
   if (overflow == 0) error("no partial sum was lost while the symbol output was held");
+  if (tally.merged == 0) error("no integration ran on over a lost closing partial sum");
   note("psum_loss summary: integration hold dropped %" PRIu64 " of %" PRIu64
        " integrations (DUMPQ_OVERFLOW %u, DUMP_QUEUE_LEVEL %u); symbol hold of %.1f ms lost %" PRIu64
        " partial sums (PSUM_OVERFLOW %u) in %" PRIu64 " LOST records, %" PRIu64
@@ -908,7 +913,7 @@ LNT_TEST(full_load_ci, 12000000) {
   run_full_load(tb, run);
 }
 
-LNT_TEST(psum_loss, 24000000) { run_psum_loss(tb); }
+LNT_TEST(psum_loss, 10000000) { run_psum_loss(tb); }
 
 LNT_TEST(recfifo_peak, 4000000) { run_recfifo_peak(tb); }
 
