@@ -73,16 +73,17 @@ UNIT_CPP_DIR_loopends_unit := dv/unit/loop
 # Units whose mutants run in CI
 MUTANT_UNITS := lnt_smp_in lnt_regs lnt_code_mem lnt_nco lnt_corr lnt_dump lnt_disc lnt_loop lnt_chan_seq \
   lnt_meas lnt_dma lnt_acq
-# A row may run its test to the end before a final check kills it, as M027
-# does on dma_resp_err (3.3 million core cycles, 195 s of CPU), so a row gets
-# the 600 s of a test run
+# A row may run its test to the end before it is reported killed, as M026
+# does on dma_rings (1.3 million core cycles of failing assertions), so a row
+# gets the 600 s of a test run
 MUTANT_TIMEOUT ?= 600
 
-# M015 sits on the partial-sum loss path, which only psum_loss reaches, about
-# 11 million core cycles with the first loss some 6 million cycles in. Its
-# mutant run and the run of psum_loss on the unchanged RTL get that long.
-$(BUILD)/mutants/M015.outcome: MUTANT_TIMEOUT = 2400
-$(BUILD)/test/sim/psum_loss.result: TEST_TIMEOUT = 2400
+# M015 sits on the partial-sum loss path, which only psum_loss reaches. The
+# first loss needs a whole B1C data symbol, so the run takes 6.8 million core
+# cycles with the loss 5.3 million cycles in, and gets the limit of the other
+# runs of over 8 million.
+$(BUILD)/mutants/M015.outcome: MUTANT_TIMEOUT = 1200
+$(BUILD)/test/sim/psum_loss.result: TEST_TIMEOUT = 1200
 
 VERILATOR := verilator
 SLANG := slang
@@ -603,13 +604,16 @@ mutant_library = $(if $(filter %_unit,$(1)),$(UNIT_LIB_BUILD)/$(1)/lib.ok,$(DPI_
 $(foreach row,$(MUTANT_ROWS),$(eval \
   $(MUTANT_DIR)/$(call mutant_id,$(row)).outcome: $(call mutant_library,$(call mutant_test,$(row)))))
 
-# The longest chain of the mutants (M015 and its test psum_loss, about 11
-# million core cycles each) starts first, and when one call makes both the
-# mutants and the tests, so do the two longest runs of make test, so that
-# neither ends the call late.
+# The longest mutant row (M015 on psum_loss, 6.8 million core cycles) and its
+# test start first. When one call makes both the mutants and the tests, the
+# four longest runs of make test follow at once, so that none of them ends the
+# call late: full_load_ci (2.9 million core cycles, but up to 450 s with 24
+# busy channels), epochs_change_queued (8.6 million), restart_in_flight (8.1
+# million) and joint_coherent_fast (5.7 million).
 MUTANTS_AFTER = $(MUTANT_DIR)/M015.outcome $(BUILD)/test/sim/psum_loss.result \
-  $(if $(filter test,$(MAKECMDGOALS)),$(BUILD)/test/sim/joint_coherent_fast.result \
-  $(BUILD)/test/sim/full_load_ci.result)
+  $(if $(filter test,$(MAKECMDGOALS)),$(BUILD)/test/sim/full_load_ci.result \
+  $(BUILD)/test/sim/epochs_change_queued.result $(BUILD)/test/sim/restart_in_flight.result \
+  $(BUILD)/test/sim/joint_coherent_fast.result)
 
 mutants: $(MUTANTS_AFTER) $(foreach row,$(MUTANT_ROWS),$(MUTANT_DIR)/$(call mutant_id,$(row)).outcome \
   $(call mutant_result,$(call mutant_test,$(row))))
