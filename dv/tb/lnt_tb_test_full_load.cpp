@@ -81,9 +81,11 @@ SequencerPlan full_load_plan(const FullLoadRun &run) {
 
 // Loss paths. A hold of the integration output over three dumps of 24
 // channels overfills the 32-entry dump queue. A hold of the symbol output
-// lasts until partial sums are lost, at most kSymbolHoldEpochs.
+// lasts until partial sums are lost, at most kSymbolHoldEpochs. The first
+// symbol completes within an epoch of the hold's start and the loss follows
+// about an epoch later, so four epochs without a loss fail the test.
 constexpr uint64_t kIntgHoldSamples = 120000;
-constexpr uint64_t kSymbolHoldEpochs = 32;
+constexpr uint64_t kSymbolHoldEpochs = 4;
 constexpr size_t kSubsetSearchLimit = 14;
 constexpr unsigned kSymbolEpochs = 10;
 
