@@ -80,8 +80,9 @@ MUTANT_TIMEOUT ?= 600
 
 # M015 sits on the partial-sum loss path, which only psum_loss reaches. The
 # first loss needs a whole B1C data symbol, so the run takes 6.8 million core
-# cycles with the loss 5.3 million cycles in, and gets the limit of the other
-# runs of over 8 million.
+# cycles with the loss 5.3 million cycles in. The mutant run takes 7.6 million,
+# about 410 s of CPU, because its checker fails on every cycle of the loss.
+# Both get the limit of the runs of over 8 million core cycles.
 $(BUILD)/mutants/M015.outcome: MUTANT_TIMEOUT = 1200
 $(BUILD)/test/sim/psum_loss.result: TEST_TIMEOUT = 1200
 
