@@ -487,13 +487,18 @@ elsewhere every symbol edge falls on a dump.
        the level at a write with words held, holds while the FIFO drains and
        reads 0 after a write on the empty FIFO
    * - psum_loss
-     - The testbench holds lnt_dump's integration output for 3.5 ms: exactly
-       the integrations closed beyond the 32-entry queue are dropped and
-       counted in DUMPQ_OVERFLOW. Then it holds the symbol output for 12 ms:
-       PSUM_OVERFLOW equals the partial sums missing from the records, LOST
-       is set exactly where one is missing, each run-on record's sums, words,
-       slew and steps match the model, and every other record is bit-exact
-       (long, kills mutant M015)
+     - The testbench holds lnt_dump's integration output over three dumps of
+       24 channels: exactly the integrations closed beyond the 32-entry queue
+       are dropped and counted in DUMPQ_OVERFLOW. Then it holds the symbol
+       output from before the first B1C data symbol completes until partial
+       sums are lost, and releases it a quarter epoch past the next edge
+       (3.0 ms at seed 1): PSUM_OVERFLOW equals the partial sums missing from
+       the records, LOST is set exactly where one is missing, at least one
+       integration runs on over a lost closing sum, each run-on record's
+       sums, words, slew and steps match the model, and every other record is
+       bit-exact. No loss can come before the first symbol, 10 epochs after
+       the start, so the run takes 6.8 million core cycles (long, kills
+       mutant M015)
    * - reset_core_dma
      - A core reset with bursts in flight, no AXI valid during reset, the
        block works after it
@@ -1295,3 +1300,120 @@ Runs
        netlist to its RTL, one top-level test on the synthesized netlist, and a
        start from X that must leave every control output known after reset
      - Release
+
+
+CI length
+=========
+
+CI makes ``mutants test lint elab formal`` in one call, so the mutant rows,
+the tests, the Verilator builds and the proofs share one job graph. On two
+cores the call is bound by its CPU time, about 12,000 core-seconds, and on
+eight by its longest runs, so no run should be longer than its checks need.
+The testbench prints the core cycles of a top-level run at its end, and the
+simulator takes about 40 to 50 seconds for a million of them. A
+mutant row runs its test on a mutated copy of the RTL and usually takes as
+long as the test, because most faults are caught by an assertion or a final
+check while the test runs on.
+
+The table lists the longest runs of the CI call at seed 1, in millions of core
+cycles in the simulator, before and after the changes below. Figures from
+make sim-one and from the mutant row were run for this table. Those from make
+test are from the logs of make test runs of the same tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 14 38
+
+   * - Run
+     - Before
+     - After
+     - Measured by
+   * - epochs_change_queued
+     - 8.61
+     - 8.61
+     - make sim-one TEST=epochs_change_queued
+   * - restart_in_flight
+     - 8.09
+     - 8.09
+     - make test
+   * - M015, psum_loss
+     - about 19 (not run to its end)
+     - 7.58
+     - make mutants (row M015)
+   * - psum_loss
+     - 7.38
+     - 6.78
+     - make sim-one TEST=psum_loss
+   * - joint_coherent_fast
+     - 5.72
+     - 5.72
+     - make test
+   * - loop_b1c_lock_ci
+     - 5.64
+     - 5.64
+     - make test
+   * - loop_b1c_track
+     - 4.09
+     - 4.09
+     - make sim-one TEST=loop_b1c_track
+   * - M026, on loop_b1c_track, now on dma_rings
+     - up to 4.09 (not run)
+     - 1.27
+     - make mutants (row M026)
+   * - M035, on loop_b1c_track, now on dma_rings
+     - up to 4.09 (not run)
+     - 0.48
+     - make mutants (row M035)
+   * - dma_ring_full
+     - 3.41
+     - 3.41
+     - make test
+   * - M027, on dma_resp_err, now on dma_rings
+     - 3.3
+     - 0.07
+     - make mutants (row M027)
+   * - M036, on dma_resp_err, now on dma_rings
+     - up to 2.86 (not run)
+     - 0.07
+     - make mutants (row M036)
+   * - full_load_ci
+     - 2.92
+     - 2.92
+     - make test
+   * - dma_resp_err
+     - 2.86
+     - 2.86
+     - make test
+
+Builds and Verilator runs are counted in CPU seconds. The Verilator build of
+the top-level testbench took 306 CPU-seconds (make build/verilator/build.ok
+with JOBS=2), and the Verilator runs of every top-level test wait for it.
+acq_unit in Verilator took 158 CPU-seconds for its 18.0 million
+cycles (make build/test/unit-verilator/acq_unit.result), after a build of 54. For comparison, the simulator took 373 CPU-seconds for
+epochs_change_queued, 350 for psum_loss and 414 for M015. The CPU figures
+were taken on a machine shared with other simulations.
+
+psum_loss cannot lose a partial sum before the first B1C data symbol
+completes, because only a symbol that cannot be handed on holds lnt_dump back.
+That symbol spans the 10 epochs of a B1C primary period from the start, so the
+loss comes about 5.3 million core cycles in whatever the hold does. The test
+now starts its channels half an epoch sooner, ends two epochs after the
+release instead of three, and gives up after a hold of 4 epochs without a
+loss instead of 32. Under M015 no loss is counted, so the old test held the
+symbol output for the full 32 epochs, with the correlator checker failing on
+every cycle of the loss, and the mutant run took about 19 million core cycles
+by the test's timeline. It was not run to its end. A run of M015 on the test
+before the hold bound changed was stopped past 7.9 million cycles with the
+hold still on.
+
+M026, M027, M035 and M036 moved to dma_rings, which passes on the unchanged
+RTL in 1.27 million core cycles and kills all four. M027 and M036 fail within
+74,000 core cycles, on the AXI4 4 KB rule and the DMA checker, M035 at 480,000
+cycles on the measurement checker, and M026 on the same checker's assertions
+over the whole run.
+
+epochs_change_queued and restart_in_flight were left at their length.
+epochs_change_queued writes EPOCHS at 12 successive epoch edges, one per edge,
+and its last 6 epochs carry the dumps that show where the last writes applied.
+restart_in_flight needs two dump records of each of its 5 restarts before the
+next one, which takes three epochs each.
