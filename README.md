@@ -136,8 +136,8 @@ test's own code changed after its run, the row says so.
 | target 3 (range jitter within 10% of the floating-point model): RTL to model RMS ratio 0.997 to 1.017 at 40 and 50 dB-Hz for 1, 5 and 20 ms and at 30 dB-Hz for 5 and 20 ms; the right subcarrier chip in 10,000 of 10,000 epochs at 45 dB-Hz (target 99.9%). From the RTL of two rounds back (make target3 was not rerun). At 30 dB-Hz and 1 ms on the weak-signal setting of row 12 of the loop-end bench: ratio 1.033 on this tree with the row run alone at seed 1 (`make loop-ends LOOP_ENDS_ROW=12`), right chip in 3,000 of 3,000 epochs; on the RTL before this tree's lnt_disc and lnt_chan_seq changes, 0.992 in the full run and 0.91 to 1.03 run alone at seeds 1 to 12 | `make target3`, `make loop-ends` (row 12) |
 | loop bandwidths at the ends of their ranges, one loop at a time in a mode 5 channel at 40 dB-Hz, at 1 and 20 ms, against the floating-point loops on the same noise: 7 of 12 rows hold COHERENT within 10% of the model (PLL 1 Hz at both lengths, PLL 40 Hz at 1 ms, DLL 0.05 Hz at 20 ms, DLL 5 Hz at both, FLL 1 Hz at 1 ms); 5 miss (listed). Every coefficient at the range ends keeps its 24-bit mantissa, and over 20 minutes of noise-free loop the register arithmetic drifts from exact arithmetic by under 1% of each loop's jitter at 50 dB-Hz | `make loop-ends` |
 | target 3 at 0 Hz apparent B1C Doppler through the bit-exact correlators, with the phase-corrected carrier index: RMS ratio 1.054, 1.044 and 1.017 at 40 dB-Hz and 1, 5 and 20 ms, and 1.054, 1.053 and 1.035 at 50 dB-Hz (target 1.10); parked-carrier bias at most 0.0006 cycle over 384 phases (0.0019 without the correction), correlation loss 0.39 dB. The 20 ms rows run on target 3's coherent profile (10 Hz PLL) | `make carrier-study` |
-| ranges at their ends: legacy B1I at plus and minus 49.9 kHz moving outward at 300 Hz/s for 60 epochs, the last records within a bound of 12.0 Hz derived from the pull-in loop's word noise (b1i_doppler_ends: -3.86 and 1.84 Hz at seed 1, -2.85 and 1.70 Hz at seed 2, 24.3 million core cycles); searches at the edge bins of a plus or minus 50 kHz grid (acq_edge_bins); tracking at both ends of both E-L spacing ranges (spacing_track, R14); samples of 2 to 8 bits in both formats (corr_smp_formats); every mode against every integration length it takes before the pilot is confirmed (lengths_all_modes) | `make test-long`, `make test` |
-| joint mode at both ends of the Doppler range: two mode 5 channels at +49.9 kHz and -49.9 kHz apparent B1C Doppler (B1I at 49.45 kHz) moving outward at 300 Hz/s. joint_doppler_ends_coherent starts them from joint_coherent_fast's small errors and takes both through PULL_IN, PLL_LOCK, SC_ENABLE and AMBIGUITY to COHERENT, and holds it 10 epochs: every dump and measurement record bit-exact, the combined delay within 0.0081 T_s of the signal's code delay, the carrier within 2.09 Hz of a noise-free run of the loop equations, every loss counter, LATE_UPDATE and STALE_DROP 0 (seed 1 on this tree, 6.93 million core cycles; seed 2 passed on the RTL before this tree's changes, COHERENT 5.46 epochs after the start). joint_doppler_ends starts them 40 Hz and 0.1 tick off and tracks 60 epochs in PULL_IN, every record bit-exact, the last records within the derived 12.1 Hz bound (-1.77 and 1.74 Hz at seed 1, -3.37 and 3.67 Hz at seed 2, 24.3 million core cycles) | `make test-long` |
+| ranges at their ends: legacy B1I at plus and minus 49.9 kHz moving outward at 300 Hz/s for 60 epochs, the last records within a bound of 12.0 Hz derived from the pull-in loop's word noise (b1i_doppler_ends: -3.42 and 1.82 Hz at seed 1 on this tree, -2.85 and 1.70 Hz at seed 2 on the RTL before this tree's changes, 24.3 million core cycles); searches at the edge bins of a plus or minus 50 kHz grid (acq_edge_bins); tracking at both ends of both E-L spacing ranges (spacing_track, R14); samples of 2 to 8 bits in both formats (corr_smp_formats); every mode against every integration length it takes before the pilot is confirmed (lengths_all_modes) | `make test-long`, `make test` |
+| joint mode at both ends of the Doppler range: two mode 5 channels at +49.9 kHz and -49.9 kHz apparent B1C Doppler (B1I at 49.45 kHz) moving outward at 300 Hz/s. joint_doppler_ends_coherent starts them from joint_coherent_fast's small errors and takes both through PULL_IN, PLL_LOCK, SC_ENABLE and AMBIGUITY to COHERENT, and holds it 10 epochs: every dump and measurement record bit-exact, the combined delay within 0.0095 T_s of the signal's code delay, the carrier within 2.09 Hz of a noise-free run of the loop equations, every loss counter, LATE_UPDATE and STALE_DROP 0 (seeds 1 and 2 on this tree, 6.93 and 6.73 million core cycles). joint_doppler_ends starts them 40 Hz and 0.1 tick off and tracks 60 epochs in PULL_IN, every record bit-exact, the last records within the derived 12.1 Hz bound (-2.30 and 1.61 Hz at seed 1 on this tree; -3.37 and 3.67 Hz at seed 2 on the RTL before this tree's changes; 24.3 million core cycles) | `make test-long` |
 | error paths and races: FIFO_OVERFLOW with its status, interrupt, record flag and recovery (fifo_overflow); counter clears and write-one-to-clear swept over the round (counter_race); CHIP_UNDERRUN on the code memory's own bench; code words written beside running replicas (code_write_live); a B1C data symbol that ends between the last dump and a stop (b1c_symbol_stop) | `make test`, `make test-long` |
 | acquisition: every result of acq_unit bit-exact to the model and within 0.3 tick and 250 Hz of the truth; a plus or minus 50 kHz search of 201 bins takes 0.134 s for B1I and 1.29 s for B1C at 400 MHz; at the top level host searches (acq_host), a search beside 24 joint channels (acq_load), the bin times (acq_time) and search, handoff and lock from ACQUIRE (acq_acquire_lock) | `make test`, `make test-long` |
 | boundary: every register against the specification's tables (regs_map), every interrupt source (irq_sources), rings that wrap and split (dma_rings), both resets with channels tracking (reset_smp_tracking, reset_core_tracking), the worst host code-SRAM access 24 cycles against the 64-cycle limit (host_wait) | `make test` |
