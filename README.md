@@ -130,7 +130,7 @@ test's own code changed after its run, the row says so.
 | fallback on a loss of B1I power: on the loop bench SC_LOCKED clears 3 epochs after a 35 dB drop of B1I power, FALLBACK follows with SC_LOSS and without a code or carrier loss, and the retry reaches COHERENT once the power is back. At the top level joint_b1i_loss does the same with the drop checked in the dump records, and joint_fallback drops the B1I power three times: FALLBACK with SC_LOSS, a retry that times out, a retry back to COHERENT, and no retry past RETRY_LIMIT.SC | `make test` (loop_unit), `make test-long` |
 | counters and requests: 24 losses of lock under loop load count no STALE_DROP, and clearing CTRL.TRACK_EN with four requests queued and 20 pending returns every channel to IDLE with none left (loss_track_off); all 24 channels lose their signal together and are reacquired through the queue in turn, each handed off once (acq_reacq_all, review case R15); a second handoff after an outage locks as a first one does (acq_reacq, and loop_unit checks that a mode 1 run after a loss repeats a first run bit for bit) | `make test`, `make test-long` |
 | one B1C pilot channel to PLL lock with every record bit-exact: loop_b1c_lock_ci from 3 Hz off | `make test` |
-| the partial-sum loss path: psum_loss holds lnt_dump's outputs from the testbench, integrations are dropped at the full dump queue and partial sums lost in LOST records, all counted and matched to the model; it kills mutant M015 | `make test-long`, `make mutants` |
+| the partial-sum loss path: psum_loss holds lnt_dump's outputs from the testbench, integrations are dropped at the full dump queue and partial sums lost in LOST records, all counted and matched to the model; it kills mutant M015. psum_loss takes 6.8 million core cycles (it took 7.4 before its channels started half an epoch sooner), and M015 is killed at 7.6 million; no loss can come before the first 10-epoch B1C data symbol completes | `make test-long`, `make mutants` |
 | target 4 (at least 95% of 200 trials in coherent lock within 400 epochs from 500 Hz and half a tick at 40 dB-Hz), on the RTL's present lock sequence: mode 3 173 of 200 (86.5%), mode 5 58 of 200 (29.0%); the floating-point model 175 and 57. 41 of 50 in pullin_unit (mode 3). These figures are from the RTL before this tree's lnt_disc and lnt_chan_seq changes; make target4 was not rerun | `make target4`, `make test` (pullin_unit) |
 | target 4 in the floating-point model with the redesigned lock sequence of `doc/lock_sequence.rst` (the RTL does not follow it yet): mode 5 200 of 200 reach COHERENT within 400 epochs (median 254, 95th percentile 285), all 200 AMBIGUITY decisions on the right chip; PLL lock in modes 1 and 2 200 of 200, in modes 3 and 4 199 of 200. Weak-signal profiles are chosen from a C/N0 estimate formed early in PULL_IN (no 40 dB-Hz trial took them): at 30 dB-Hz in mode 5, 50 of 50 trials from a 5 Hz handoff and 46 of 50 from 10 Hz reach COHERENT and hold the right chip 3,000 epochs. The model test of every lock-sequence review finding, L1 to L5, passes | `make target4-model`, `make test` (model test_lock_model) |
 | target 3 (range jitter within 10% of the floating-point model): RTL to model RMS ratio 0.997 to 1.017 at 40 and 50 dB-Hz for 1, 5 and 20 ms and at 30 dB-Hz for 5 and 20 ms; the right subcarrier chip in 10,000 of 10,000 epochs at 45 dB-Hz (target 99.9%). From the RTL of two rounds back (make target3 was not rerun). At 30 dB-Hz and 1 ms on the weak-signal setting of row 12 of the loop-end bench: ratio 1.033 on this tree with the row run alone at seed 1 (`make loop-ends LOOP_ENDS_ROW=12`), right chip in 3,000 of 3,000 epochs; on the RTL before this tree's lnt_disc and lnt_chan_seq changes, 0.992 in the full run and 0.91 to 1.03 run alone at seeds 1 to 12 | `make target3`, `make loop-ends` (row 12) |
