@@ -145,7 +145,7 @@ test's own code changed after its run, the row says so.
 | 36 mutant rows, three for every unit, all in CI. M020 and M031 proved equivalent with the Yosys equivalence passes and M010 by k-induction in its own harness, so no row is waived without a proof. M036 once ended on its wall-clock limit while its faults flooded the log; a top-level test now ends at its 30th error, and the row is killed at core cycle 280,906 of dma_resp_err | `make mutants`, `make mutants-prove` |
 | line and branch coverage per unit, over six of the seven unit benches (pullin_unit fails as listed and writes no data) and 20 of the 47 top-level tests of make test (the other 27 did not run for lack of time): every unit at 94.5% to 100% of lines and 90.8% to 100% of branches with the excluded points left out, and 74.7% (lnt_disc) to 100% raw; 47 unhit lines and branches in the register windows and lnt_dma have no reason, each aimed at by a run left out. 103 of 148 cover points hit, every sequencer state and transition among them, and 20 unhit without a reason, so the target fails | `make coverage` |
 | full-size synthesis at the ASAP7 slow corner, one run of this tree: 899,728 cells (223,543 registers, 38 fakeram7_2048x39, 64 fakeregfile_128x64), 277,557 um2 (standard cells 132,498 um2); clk_core misses 400 MHz by 73.1 ps at ideal clocks (7 endpoints, total negative slack -173 ps) with 137 endpoints under the 100 ps margin; clk_smp meets with 2,320 ps to spare; the NCO lanes' read-known flag has 1,418.7 ps of slack; no array of over 4,096 bits in flops; built for 2,300 ps and timed against the 2,500 ps SDC. Two runs of one tree gave the same netlist in the last two rounds, so one run was made here. The branches of this round, each synthesized alone, gave -80.1 ps and -25.1 ps | `make synth` |
-| layout of five units at 400 MHz and 40 MHz: every net routed, 0 DRC violations, no negative setup or hold slack at WC or BC, each routed netlist proved equivalent to its RTL; worst clk_core setup WC 27.2 ps (lnt_meas), hold BC 6.9 ps (lnt_dma) | `make pnr` |
+| layout of five units at 400 MHz and 40 MHz: every net routed, 0 DRC violations, no negative setup or hold slack at WC or BC, each routed netlist proved equivalent to its RTL; worst clk_core setup WC 27.2 ps (lnt_meas), hold BC 6.9 ps (lnt_dma). From the RTL before this tree: the register-slave cell and the sample and DMA windows changed since, so four of the five units (all but lnt_regs) were not laid out again | `make pnr` |
 | the synthesized lnt_top from unknown state: every control output known out of reset, and the AXI4-Lite test passes | `make gate-sim` |
 | synthesis lint of `lnt_top`: 0 errors, 0 warnings; lint clean on both RAM views, every waiver with a reason; the macro view of the RAM wrappers matches the flop model | `make elab`, `make lint`, `make ram-views` |
 
