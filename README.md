@@ -119,9 +119,8 @@ test's own code changed after its run, the row says so.
 
 | result | make target |
 |---|---|
-| 8 model self-tests, 47 top-level tests (35 of them in the simulator only) and 7 unit testbenches (acq_unit in Verilator only). In the clean-clone CI run of this tree: 77 passed, 3 known (pullin_unit in both simulators and the model test test_lock_model) and 0 failed | `make test` |
-| CI on 2 cores: a clean-clone run of `.ci/run` held to two cores (nproc 2), with HOME empty, took 5,997 s (100.0 minutes) and passed: lint, elaboration and the start-write proof, make test 76 passed and 2 known (pullin_unit in both simulators), mutants 36 of 36. That was the tree before the last merges, which add the delivery proof to CI (56 s), lengths_all_modes (1.1 million core cycles), the model test test_lock_model and changes to the loop and sequencer benches. The other six cores were busy with long tests and a coverage run meanwhile | `.ci/run` |
-| CI on more cores: a clean-clone run of `.ci/run` of this tree held to six cores, with HOME empty and one or two other simulations on those cores, took 2,694 s (44.9 minutes) and passed: lint, elaboration, both formal proofs (61 s and 30 s), make test 77 passed and 3 known, mutants 36 of 36 (M010, M020 and M031 proved). No run on eight cores was made | `.ci/run` |
+| 9 model self-tests, 47 top-level tests (35 of them in the simulator only) and 7 unit testbenches (acq_unit in Verilator only). In the clean-clone CI run of this tree: 78 passed, 3 known (pullin_unit in both simulators and the model test test_doppler_ramp) and 0 failed | `make test` |
+| CI: a clean-clone run of `.ci/run` of this tree, with HOME empty, on the 8-core machine while the long tests (eight simulations) and a coverage run (three) shared it, took 2,276 s (37.9 minutes) and passed: lint, elaboration, both formal proofs (73 s and 32 s), make test 78 passed and 3 known, mutants 36 of 36 (M010, M020 and M031 proved). No run on an unshared machine or on two cores was made for this tree; the last run held to two cores (two trees back) took 5,997 s | `.ci/run` |
 | the 26 long tests, in the simulator on this RTL at seed 1: 25 passed and late_update failed as listed. Core cycles in millions: acq_reacq_all 117.8, acq_reacq_all_queue 110.5, joint_fallback 92.1, acq_reacq 84.9, joint_b1i_loss 64.5, joint_bpsk_bit_sync 60.0, joint_b1i_legacy 58.4, zero_doppler_loop 54.7, joint_coherent 44.1, acq_acquire_lock 42.7, loop_stall 36.5, joint_b1c_data_wrap 36.4, loop_b1c_lock 36.1, joint_bpsk_like 29.3, joint_coherent_ci 24.5, acq_time 15.0, b1c_symbol_stop 14.9, full_load 11.3, acq_edge_bins 8.6, corr_smp_formats 7.9, psum_loss 7.4, b1i_doppler_ends 5.9, joint_doppler_ends 5.9, spacing_track 5.2, late_update 4.8, code_write_live 3.1. joint_fallback, joint_b1c_data_wrap, b1c_symbol_stop, joint_doppler_ends, acq_reacq_all_queue and joint_coherent_ci (rerun, 24.5 again) ran on their present code. The others ran before three testbench changes: a mode 5 run also waits for the pilot polarity before it ends, a top-level test ends at its 30th error (no passing run is affected), and the handoff check of the acquisition tests accepts a mode 1 handoff up to one bin step further (acq_reacq was handed off 496.2 Hz from the truth, inside the old bound) | `make test-long` |
 | targets 1 and 2: full_load runs 24 joint-mode channels in closed loop, beside a 201-bin B1C search, with the AXI4 write channels stalled for random spans of 1 to 800 cycles. The channels are all in a subcarrier state (SC_ENABLE or later) before the measured 20.25 ms window and all in COHERENT by its end. Every loss and overflow counter reads 0, LATE_UPDATE too, and 648 dump, 624 measurement and 24 B1I symbol records match the model bit for bit. The record FIFO peaked at 260 of its 1,024 words in the window (DMA_FIFO_PEAK), the peak of this stimulus, not the worst burst of review case R20 | `make full-load`, `make test-long` |
 | the same at CI length: full_load_ci measures a 2.25 ms window with all 24 channels in SC_ENABLE or AMBIGUITY, every counter 0 and every record bit-exact; recfifo_peak checks the peak register (492 words with both write channels held, held through the drain, 0 after a write on an empty FIFO) | `make test` |
@@ -169,7 +168,7 @@ test's own code changed after its run, the row says so.
 | CHIP_UNDERRUN is not raised at the top level | the refill of the prefetch buffers has the SRAM port first, so no event at the ports causes an underrun, and the code memory's own bench raises it |
 | B1C data symbol records do not appear in full_load | the specification forms them in mode 4 only, and full_load runs every channel in joint mode |
 | psum_loss reaches the partial-sum loss path only by holding lnt_dump's outputs from the testbench | the dump queue drops integrations rather than hold lnt_dump back, and the record path drops records rather than hold the queue, so no port stall reaches the FIFOs |
-| CI takes about 100 minutes on 2 cores, at the limit of 100, and 45 minutes on six cores beside a long simulation, over the 30 minutes asked of 8 cores (`.ci/run`) | the longest chain is psum_loss followed by mutant M015 on it (7.4 million core cycles each). The Makefile names them first, but the mutant row waits for its test, and the test started only after most of make test, so the chain ends the run. The Verilator builds of the top level and seven unit benches, 47 top-level runs and the other 35 mutant rows make up the rest |
+| The CI time limits (30 minutes on 8 cores, 100 on 2) were not measured on this tree: its run took 37.9 minutes on 8 cores shared with 11 other simulations, and the last 2-core run, two trees back, took 100.0 minutes | this tree shortens psum_loss (6.8 million core cycles) and M015's run (the symbol hold ends after 4 epochs without a loss, where the fault once held it about 19 million cycles), moves M026, M027, M035 and M036 to dma_rings (1.3 million core cycles) and starts the longest runs of make test first. The longest single runs are now epochs_change_queued (8.6 million core cycles), restart_in_flight (8.1 million), M015 (7.6 million) and psum_loss, and the top-level Verilator build took 994 s of wall time in the shared run |
 | make target3, make target4 and make carrier-study were not rerun on this tree | this tree changes lnt_disc (a longer CORDIC and the subcarrier metric) and lnt_chan_seq; their figures above are from the RTL before it |
 | Detection at 35 dB-Hz from one 4 ms snapshot is not reliable, so acq_unit asserts detection at 45 dB-Hz and checks 35 dB-Hz bit for bit only; a LOOP_F_TICK change during a search and a cancel in the last cycles of a replay are not covered | the peak and the second peak are about equal at 35 dB-Hz in the model |
 | The acquisition replica advances at most one hypothesis per group, so LOOP_F_TICK must stay below 429,496,730 (about twice the nominal rate) | the specified replay formula allows more |
