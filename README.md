@@ -121,11 +121,11 @@ test's own code changed after its run, the row says so.
 |---|---|
 | 9 model self-tests, 47 top-level tests (35 of them in the simulator only) and 7 unit testbenches (acq_unit in Verilator only). In the clean-clone CI run of this tree: 78 passed, 3 known (pullin_unit in both simulators and the model test test_doppler_ramp) and 0 failed | `make test` |
 | CI: a clean-clone run of `.ci/run` of this tree, with HOME empty, on the 8-core machine while the long tests (eight simulations) and a coverage run (three) shared it, took 2,276 s (37.9 minutes) and passed: lint, elaboration, both formal proofs (73 s and 32 s), make test 78 passed and 3 known, mutants 36 of 36 (M010, M020 and M031 proved). No run on an unshared machine or on two cores was made for this tree; the last run held to two cores (two trees back) took 5,997 s | `.ci/run` |
-| the 26 long tests, in the simulator on this RTL at seed 1: 25 passed and late_update failed as listed. Core cycles in millions: acq_reacq_all 117.8, acq_reacq_all_queue 110.5, joint_fallback 92.1, acq_reacq 84.9, joint_b1i_loss 64.5, joint_bpsk_bit_sync 60.0, joint_b1i_legacy 58.4, zero_doppler_loop 54.7, joint_coherent 44.1, acq_acquire_lock 42.7, loop_stall 36.5, joint_b1c_data_wrap 36.4, loop_b1c_lock 36.1, joint_bpsk_like 29.3, joint_coherent_ci 24.5, acq_time 15.0, b1c_symbol_stop 14.9, full_load 11.3, acq_edge_bins 8.6, corr_smp_formats 7.9, psum_loss 7.4, b1i_doppler_ends 5.9, joint_doppler_ends 5.9, spacing_track 5.2, late_update 4.8, code_write_live 3.1. joint_fallback, joint_b1c_data_wrap, b1c_symbol_stop, joint_doppler_ends, acq_reacq_all_queue and joint_coherent_ci (rerun, 24.5 again) ran on their present code. The others ran before three testbench changes: a mode 5 run also waits for the pilot polarity before it ends, a top-level test ends at its 30th error (no passing run is affected), and the handoff check of the acquisition tests accepts a mode 1 handoff up to one bin step further (acq_reacq was handed off 496.2 Hz from the truth, inside the old bound) | `make test-long` |
+| the 27 long tests, in the simulator on this tree's RTL at seed 1: 26 passed and late_update failed as listed. Core cycles in millions: acq_reacq_all 117.0, acq_reacq_all_queue 109.3, joint_fallback 92.5, acq_reacq 84.9, joint_b1i_loss 64.9, joint_bpsk_bit_sync 60.4, joint_b1i_legacy 58.8, zero_doppler_loop 54.7, joint_coherent 44.5, acq_acquire_lock 43.1, loop_stall 36.5, joint_b1c_data_wrap 36.4, loop_b1c_lock 35.3, joint_bpsk_like 28.9, b1i_doppler_ends 24.3, joint_doppler_ends 24.3, joint_coherent_ci 24.5, acq_time 15.0, b1c_symbol_stop 14.9, full_load 11.3, acq_edge_bins 8.6, corr_smp_formats 7.9, joint_doppler_ends_coherent 6.9, psum_loss 6.8, spacing_track 5.2, late_update 4.8, code_write_live 3.1. b1i_doppler_ends, joint_doppler_ends, joint_doppler_ends_coherent and psum_loss ran on their present code after the other 23, whose code did not change after their run; the RTL is the same for all | `make test-long` |
 | targets 1 and 2: full_load runs 24 joint-mode channels in closed loop, beside a 201-bin B1C search, with the AXI4 write channels stalled for random spans of 1 to 800 cycles. The channels are all in a subcarrier state (SC_ENABLE or later) before the measured 20.25 ms window and all in COHERENT by its end. Every loss and overflow counter reads 0, LATE_UPDATE too, and 648 dump, 624 measurement and 24 B1I symbol records match the model bit for bit. The record FIFO peaked at 260 of its 1,024 words in the window (DMA_FIFO_PEAK), the peak of this stimulus, not the worst burst of review case R20 | `make full-load`, `make test-long` |
 | the same at CI length: full_load_ci measures a 2.25 ms window with all 24 channels in SC_ENABLE or AMBIGUITY, every counter 0 and every record bit-exact; recfifo_peak checks the peak register (492 words with both write channels held, held through the drain, 0 after a write on an empty FIFO) | `make test` |
-| joint mode from a host start to COHERENT with the combined delay checked against the signal, in CI: joint_coherent_fast (2 Hz, 0.005 tick and both carrier phases 0.05 cycle off, a 3-epoch pull-in, the shortest dwells) reaches COHERENT 6.0 epochs after the start and its end after 13.1, with 8 records in COHERENT within 0.0118 T_s of the signal's code delay (5.7 million core cycles). On the reference channel of the model, with each handoff error drawn up to twice the test's, 1,000 of 1,000 random starts reach its end within 18 epochs | `make test`, model test test_joint_start |
-| the same from larger errors: joint_coherent_ci (10 Hz, 0.02 tick, 20-epoch pull-in) reaches COHERENT 55 epochs after the start, 7 records within 0.0241 T_s of the signal; joint_coherent (40 Hz, 0.1 tick) 11 records within 0.0953 T_s; zero_doppler_loop (review case S1, 0 Hz apparent B1C Doppler) a mean combined-delay error of -0.0030 T_s over the last 50 epochs (limit T_s/32) | `make test-long` |
+| joint mode from a host start to COHERENT with the combined delay checked against the signal, in CI: joint_coherent_fast (2 Hz, 0.005 tick and both carrier phases 0.05 cycle off, a 3-epoch pull-in, the shortest dwells) reaches COHERENT 6.0 epochs after the start and its end after 13.1, with 8 records in COHERENT within 0.0117 T_s of the signal's code delay (5.7 million core cycles, the CI run of this tree). On the reference channel of the model, with each handoff error drawn up to twice the test's, 1,000 of 1,000 random starts reach its end within 18 epochs | `make test`, model test test_joint_start |
+| the same from larger errors: joint_coherent_ci (10 Hz, 0.02 tick, 20-epoch pull-in) 7 records in COHERENT within 0.0243 T_s of the signal; joint_coherent (40 Hz, 0.1 tick) 10 records within 0.0890 T_s; zero_doppler_loop (review case S1, 0 Hz apparent B1C Doppler) a mean combined-delay error of -0.0050 T_s over the last 50 epochs, worst 0.0147 T_s (limit T_s/32), all on this tree | `make test-long` |
 | fallback on a loss of B1I power: on the loop bench SC_LOCKED clears 3 epochs after a 35 dB drop of B1I power, FALLBACK follows with SC_LOSS and without a code or carrier loss, and the retry reaches COHERENT once the power is back. At the top level joint_b1i_loss does the same with the drop checked in the dump records, and joint_fallback drops the B1I power three times: FALLBACK with SC_LOSS, a retry that times out, a retry back to COHERENT, and no retry past RETRY_LIMIT.SC | `make test` (loop_unit), `make test-long` |
 | counters and requests: 24 losses of lock under loop load count no STALE_DROP, and clearing CTRL.TRACK_EN with four requests queued and 20 pending returns every channel to IDLE with none left (loss_track_off); all 24 channels lose their signal together and are reacquired through the queue in turn, each handed off once (acq_reacq_all, review case R15); a second handoff after an outage locks as a first one does (acq_reacq, and loop_unit checks that a mode 1 run after a loss repeats a first run bit for bit) | `make test`, `make test-long` |
 | one B1C pilot channel to PLL lock with every record bit-exact: loop_b1c_lock_ci from 3 Hz off | `make test` |
@@ -144,7 +144,7 @@ test's own code changed after its run, the row says so.
 | 36 mutant rows, three for every unit, all in CI. M020 and M031 proved equivalent with the Yosys equivalence passes and M010 by k-induction in its own harness, so no row is waived without a proof. M036 once ended on its wall-clock limit while its faults flooded the log; a top-level test now ends at its 30th error, and the row is killed at core cycle 280,906 of dma_resp_err | `make mutants`, `make mutants-prove` |
 | line and branch coverage per unit, over six of the seven unit benches (pullin_unit fails as listed and writes no data) and 20 of the 47 top-level tests of make test (the other 27 did not run for lack of time): every unit at 94.5% to 100% of lines and 90.8% to 100% of branches with the excluded points left out, and 74.7% (lnt_disc) to 100% raw; 47 unhit lines and branches in the register windows and lnt_dma have no reason, each aimed at by a run left out. 103 of 148 cover points hit, every sequencer state and transition among them, and 20 unhit without a reason, so the target fails | `make coverage` |
 | full-size synthesis at the ASAP7 slow corner, one run of this tree: 899,728 cells (223,543 registers, 38 fakeram7_2048x39, 64 fakeregfile_128x64), 277,557 um2 (standard cells 132,498 um2); clk_core misses 400 MHz by 73.1 ps at ideal clocks (7 endpoints, total negative slack -173 ps) with 137 endpoints under the 100 ps margin; clk_smp meets with 2,320 ps to spare; the NCO lanes' read-known flag has 1,418.7 ps of slack; no array of over 4,096 bits in flops; built for 2,300 ps and timed against the 2,500 ps SDC. Two runs of one tree gave the same netlist in the last two rounds, so one run was made here. The branches of this round, each synthesized alone, gave -80.1 ps and -25.1 ps | `make synth` |
-| layout of five units at 400 MHz and 40 MHz: every net routed, 0 DRC violations, no negative setup or hold slack at WC or BC, each routed netlist proved equivalent to its RTL; worst clk_core setup WC 27.2 ps (lnt_meas), hold BC 6.9 ps (lnt_dma). From the RTL before this tree: the register-slave cell and the sample and DMA windows changed since, so four of the five units (all but lnt_regs) were not laid out again | `make pnr` |
+| layout of five units of this tree at 400 MHz and 40 MHz: every net routed, 0 DRC violations, no negative setup or hold slack at WC or BC, each routed netlist proved equivalent to its RTL; worst clk_core setup WC 235.6 ps (lnt_loop), hold BC 1.2 ps (lnt_dma), clk_smp setup WC 2,335.6 ps (lnt_smp_in) | `make pnr` |
 | the synthesized lnt_top from unknown state: every control output known out of reset, and the AXI4-Lite test passes | `make gate-sim` |
 | synthesis lint of `lnt_top`: 0 errors, 0 warnings; lint clean on both RAM views, every waiver with a reason; the macro view of the RAM wrappers matches the flop model | `make elab`, `make lint`, `make ram-views` |
 
