@@ -150,7 +150,7 @@ outcome = ok=0; \
   else ok=1; fi
 
 .PHONY: all lint lint-rtl lint-sim test test-full test-long test-long-full synth pnr gate-sim ram-views target3 target4 target4-model loop-ends full-load carrier-study reacq-study test-results elab mutants mutants-draw mutants-prove \
-  dpi-lib model-tests sim-elab unit-elab sim-one tool-names tool-versions clean coverage formal FORCE
+  dpi-lib model-tests sim-elab unit-elab sim-one tool-names tool-versions clean coverage coverage-order formal FORCE
 
 all: lint test elab
 
@@ -504,12 +504,21 @@ $(BUILD)/test/unit-verilator/%_unit.result: $(BUILD)/unit/%_unit/verilator/build
 # here. Every run writes its own data file, and a failed or missing run fails
 # the target.
 COV_DIR := $(BUILD)/coverage
-COV_TIMEOUT ?= 3600
+# A wall-clock limit for each run, which the testbench's cycle watchdog stays
+# within. The coverage build simulates about 5,600 core cycles per second of
+# CPU, and a run on a shared machine may get a quarter of a core, so a run of
+# eight million core cycles can take 100 minutes.
+COV_TIMEOUT ?= 10800
 COV_FLAGS := --coverage-line --coverage-user dv/cov/coverage.vlt
 COV_TOP_TESTS = $(TESTS)
 COV_UNIT_TESTS = $(UNIT_TESTS)
 COV_RUNS = $(COV_TOP_TESTS) $(COV_UNIT_TESTS)
-COV_DATS = $(COV_RUNS:%=$(COV_DIR)/dat/%.dat)
+# Runs start longest first, in the order of dv/cov/order.txt, so that the
+# longest run does not start last. A run missing from the list starts after
+# the listed ones.
+COV_ORDER = $(shell sed -e 's/#.*//' dv/cov/order.txt 2>/dev/null | awk 'NF { print $$1 }')
+COV_SORTED = $(filter $(COV_RUNS),$(COV_ORDER)) $(filter-out $(COV_ORDER),$(COV_RUNS))
+COV_DATS = $(COV_SORTED:%=$(COV_DIR)/dat/%.dat)
 COV_UNITS := lnt_smp_in lnt_regs lnt_nco lnt_code_mem lnt_corr lnt_dump lnt_disc lnt_loop lnt_chan_seq \
   lnt_meas lnt_dma lnt_acq
 cov_build = $(if $(filter %_unit,$(1)),$(COV_DIR)/unit/$(1),$(COV_DIR)/top)
@@ -520,6 +529,11 @@ coverage: $(COV_DIR)/top/build.ok $(COV_UNIT_TESTS:%=$(COV_DIR)/unit/%/build.ok)
 	@$(PYTHON) dv/cov/report.py check --units "$(COV_UNITS)" --dir $(COV_DIR) \
 	  --exclusions dv/cov/exclusions.txt --covergroups dv/cov/covergroups.txt --known $(KNOWN_ISSUES) \
 	  --runs "$(COV_RUNS)" --all-runs "$(TESTS) $(UNIT_TESTS)"
+
+# Rewrites dv/cov/order.txt from the run times of the last make coverage
+coverage-order:
+	@$(PYTHON) dv/cov/report.py order --dir $(COV_DIR) --output dv/cov/order.txt \
+	  --note "tree $$(git rev-parse --short HEAD), JOBS=$(JOBS)"
 
 $(COV_DIR)/top/build.ok: FORCE
 	@mkdir -p $(@D)
@@ -545,9 +559,10 @@ $(COV_DIR)/dat/%.dat:
 	@mkdir -p $(@D)
 	@rm -f $@ $@.part $(@:.dat=.fail)
 	@echo "coverage: $*"
-	@rc=0; timeout $(COV_TIMEOUT) $(call cov_bin,$*) $(if $(filter %_unit,$*),,+test=$*) +seed=$(SEED) \
+	@rc=0; start=$$(date +%s); timeout $(COV_TIMEOUT) $(call cov_bin,$*) $(if $(filter %_unit,$*),,+test=$*) +seed=$(SEED) \
 	    $(if $(filter random_init,$*),+verilator+rand+reset+2 +verilator+seed+$(RANDOM_INIT_SEED)) \
 	    +verilator+coverage+file+$@.part > $(@:.dat=.log) 2>&1 || rc=$$?; \
+	  echo $$(( $$(date +%s) - start )) > $(@:.dat=.seconds); \
 	  if [ -s $@.part ]; then mv $@.part $@; fi; \
 	  if ! { [ $$rc = 0 ] && grep -q 'Verilog \$$finish' $(@:.dat=.log) && \
 	      $(call tb_passed,$*,$(@:.dat=.log)); }; then echo "exit $$rc" > $(@:.dat=.fail); fi

@@ -318,6 +318,26 @@ def check(args):
     return 0 if ok else 1
 
 
+def order(args):
+    """Write the run order file, longest run first, from the run times."""
+    times = []
+    for path in sorted((Path(args.dir) / "dat").glob("*.seconds")):
+        text = path.read_text().strip()
+        if not text.isdigit():
+            sys.exit(f"coverage: {path}: not a run time: {text!r}")
+        times.append((int(text), path.stem))
+    if not times:
+        sys.exit("coverage: no run times to order by")
+    times.sort(key=lambda item: (-item[0], item[1]))
+    lines = ["# Order in which make coverage starts its runs, longest first, with the",
+             "# seconds each took. Written by dv/cov/report.py order from the run times of",
+             f"# make coverage ({args.note}).", ""]
+    lines += [f"{name} {seconds}" for seconds, name in times]
+    Path(args.output).write_text("\n".join(lines) + "\n")
+    print(f"coverage: {len(times)} runs ordered in {args.output}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
@@ -332,7 +352,13 @@ def main():
     two.add_argument("--known", required=True, help="known issues list")
     two.add_argument("--runs", required=True, help="runs of this report")
     two.add_argument("--all-runs", required=True, help="every run of make test and the unit benches")
+    three = sub.add_parser("order")
+    three.add_argument("--dir", required=True)
+    three.add_argument("--output", required=True)
+    three.add_argument("--note", required=True, help="the run the times come from")
     args = parser.parse_args()
+    if args.command == "order":
+        return order(args)
     if args.command == "merge":
         merge(args)
         return 0
