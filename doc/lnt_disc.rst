@@ -38,7 +38,8 @@ Ports
      - Integrations from lnt_dump
    * - disc
      - lnt_disc_if.source
-     - Discriminator records to lnt_chan_seq
+     - Discriminator records to lnt_chan_seq, and back from it the channels
+       whose records it still holds (seq_busy)
    * - seqctl
      - lnt_seqctl_if.sink
      - single_epoch and pilot_confirmed of every channel
@@ -53,18 +54,36 @@ Operation
 Start and front end
 -------------------
 
-A record starts when the period is in phase 0, an integration is offered and
-the next slot is free. The integration is not copied. We read it in place on
+A record starts when the period is in phase 0, an integration is offered, the
+next slot is free and the integration's channel is not busy. The integration is not copied. We read it in place on
 offsets 0 to 3 while the source holds it, and take it (ready high) on offset 3.
 This saves an input register of nearly 1,000 bits and is safe because a
 valid/ready source must hold its data until it is taken.
 
 The sequencer levels are sampled in the start cycle, three cycles before the
 take. They only change when the sequencer handles the channel's previous
-record, which left this unit at least an epoch earlier, so the difference can
-not be seen at the ports. The start cycle fixes the PLL prompt (pref_pilot), the
-PLL type (pll_four_quadrant) and the DLL code as the specification's source
-table gives them.
+record, and the interlock below makes sure that this has happened, so the
+difference can not be seen at the ports. The start cycle fixes the PLL prompt
+(pref_pilot), the PLL type (pll_four_quadrant) and the DLL code as the
+specification's source table gives them.
+
+Integrations of one channel are taken one at a time. In normal operation they
+are at least an epoch apart, but when lnt_chan_seq or the dump queue's output
+has stalled, the queue can hold two or more integrations of one channel back
+to back. The one-epoch FLL row, the smoothed lock sums and the sequencer's
+histories and states are all read-modify-write per channel, and the sequencer
+levels must already reflect the previous record. So a channel is busy from
+its record's start here until lnt_chan_seq has passed the record's loop
+request to lnt_loop (or withdrawn it). lnt_disc keeps a flag per channel from
+the start to the give, and lnt_chan_seq returns one from its take to the
+request's leave on ``disc.seq_busy``. Both change on the give edge, so there is
+no gap between them. An integration of a busy channel waits at the head of the
+queue with ready low, and the integrations behind it wait too, because the
+queue keeps its order. The wait is about 110 cycles for the previous record to
+pass through lnt_disc and lnt_chan_seq's pipeline, plus the time lnt_loop
+needs for the requests ahead of it (47 to 50 cycles each). The hold never
+fires in normal flow, where a channel's integrations are an epoch or more
+apart, so the rate of one record per period is kept for every other case.
 
 The combined pilot prompt is formed in two cycles, first 3 P_boc6 and then
 ``P_pilot +- (3 P_boc6) >>> 3``. It is kept at 33 bits because its magnitude can
@@ -104,9 +123,12 @@ Offsets count from the cycle after the start. The table lists the shared units.
    * - 8
      - CORDIC: S
      - e_fll_long, at 53
-   * - 11
+   * - 10
      - State RAM read
-     - Smoothed sums of the channel, held from 13
+     - Smoothed sums of the channel, held from 12
+   * - 12 to 15
+     - Operands of the smoothing chain, one sum per cycle
+     - Registered for 13 to 16
    * - 13 to 16
      - Smoothing chain, one sum per cycle
      - Updated sums at 18 to 21
@@ -160,9 +182,9 @@ four stages, with dot as its real part and cross as its imaginary part:
 #. The partial products are added by weight (2^0, 2^9 up to 2^36) into five
    25-bit class sums for dot and five for cross. The first code loads the
    class sums and the other two add to them.
-#. The low 29 bits of S are added from the classes, with a carry of two bits.
-#. The high part is added from the classes and the carry, and S is sign
-   extended from 58 bits.
+#. The low 29 bits of S are added from the classes, with a carry of two bits,
+   and beside them the high part of the classes without that carry.
+#. The carry is added to the high part, and S is sign extended from 58 bits.
 
 S is complete on offset 7 and waits for the free CORDIC residue 8. The result
 is the two-quadrant angle shifted right by one. Every register that feeds the
@@ -243,18 +265,24 @@ and its square is put together from three 16x16 products, the middle one
 entering twice. Each of these is formed from two 16x8 products in one stage
 and added up in the next. The low and high words of each square are added in
 separate stages, and the 66-bit sum and difference take two more, so the unit
-has seven stages and every stage holds at most one add of about 33 bits.
+has seven stages and every stage holds at most one add of about 33 bits. The
+66-bit adds of the unit, here and in the lock sums, are lnt_disc_add, which
+adds 22-bit chunks in its first stage, each chunk above the lowest with and
+without a carry in, and picks the chunks by carry in its second.
 
 The noise power against the pilot prompt is scaled as ``n + ((9 n) >> 6)``,
 which equals ``(73 n) >> 6`` exactly.
 
 The four smoothed sums of a channel (Nbar, Pbar, Ibar, Jbar) are 66-bit
 values in one 264-bit word of a 24-word lnt_ram_1r1w. A record reads the word
-on offset 11, runs the four sums one per cycle through a chain of subtract,
-arithmetic shift by SH and add, and writes the word back on offset 23. A record
+on offset 10, runs the four sums one per cycle through a chain of subtract,
+arithmetic shift by SH and add, and writes the word back on offset 23. The
+operands of the subtract and of the add are selected and registered a cycle
+before each of them, so that the 66-bit adds start from registers. A record
 with first = 1 feeds zero as the old sum and skips the shift, so the chain
-loads the new value. Records of one channel are at least an epoch apart, so a
-read never meets a pending write of the same channel.
+loads the new value. Records of one channel are taken one at a time (see
+`Start and front end`_), so a read never meets a pending write of the same
+channel.
 
 C/N0 is formed as a difference of two levels, so no division is needed and
 its range is not limited.

@@ -3,7 +3,9 @@
 // starts only in phase 0 of a 16-cycle period and then uses the shared CORDIC,
 // the power unit and the smoothing chain at fixed offsets, so records one or
 // more periods apart never meet on a shared unit. Results collect in one of
-// eight slots and leave in the order the integrations came in.
+// eight slots and leave in the order the integrations came in. An integration
+// of a channel that still has a record here or in lnt_chan_seq waits at the
+// input, so the per-channel state sees one record of a channel at a time.
 module lnt_disc
   import lnt_pkg::*;
   import lnt_disc_pkg::*;
@@ -107,6 +109,7 @@ module lnt_disc
   logic [DISC_SLOT_W-1:0] head_q;
   logic [DISC_SLOT_W-1:0] tail_q;
   logic start;
+  logic held;
   logic take;
   logic give;
   logic start_pilot;
@@ -128,6 +131,8 @@ module lnt_disc
   intg_sum_t late_im;
   logic [(1 << CHAN_W)-1:0] single_epoch;
   logic [(1 << CHAN_W)-1:0] pilot_confirmed;
+  logic [(1 << CHAN_W)-1:0] seq_busy;
+  logic [(1 << CHAN_W)-1:0] inside_q;
   fll_terms_t fll_b1i_re;
   fll_terms_t fll_b1i_im;
   fll_terms_t fll_pilot_re;
@@ -178,6 +183,10 @@ module lnt_disc
   context_t context_q[NUM_DISC_SLOTS];
   result_t result_q[NUM_DISC_SLOTS];
   angle_t b1i_angle_q[NUM_DISC_SLOTS];
+  logic pilot_valid_q;
+  logic [DISC_SLOT_W-1:0] pilot_slot_q;
+  angle_t pilot_angle_q;
+  angle_t pilot_b1i_q;
   logic [NUM_DISC_SLOTS-1:0][NUM_DONE-1:0] done_q;
   logic [DISC_SLOT_W-1:0] slot;
   context_t head_context;
@@ -194,7 +203,7 @@ module lnt_disc
   // Start in phase 0 with a free slot. The integration is read in place
   // until it is taken, since the source holds it while valid.
   assign record = intg.intg;
-  assign start = (phase_q == '0) && intg.valid && !busy_q[tail_q];
+  assign start = (phase_q == '0) && intg.valid && !busy_q[tail_q] && !held;
   assign take = front_q[AT_TAKE];
   assign give = disc.valid && disc.ready;
   assign intg.ready = take;
@@ -202,6 +211,25 @@ module lnt_disc
   // Levels padded to every channel number, the missing ones read as 0
   assign single_epoch = (1 << CHAN_W)'(seqctl.single_epoch);
   assign pilot_confirmed = (1 << CHAN_W)'(seqctl.pilot_confirmed);
+  assign seq_busy = (1 << CHAN_W)'(disc.seq_busy);
+
+  // Same-channel interlock. A channel is inside from its start to its give
+  // here, and then in lnt_chan_seq until its loop request leaves. Both flags
+  // change on the give edge, so the channel is never seen free in between.
+  assign held = inside_q[record.channel] || seq_busy[record.channel];
+
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      inside_q <= '0;
+    end else begin
+      if (give) begin
+        inside_q[head_context.channel] <= 1'b0;
+      end
+      if (start) begin
+        inside_q[record.channel] <= 1'b1;
+      end
+    end
+  end
 
   // Prompt of the PLL: the B1I prompt in mode 1 and during HANDOFF and
   // PULL_IN of modes 2 and 5, the combined pilot prompt otherwise
@@ -516,9 +544,6 @@ module lnt_disc
             result_q[slot].e_pll <= context_q[slot].pll_four_quadrant ?
                 result_angle : result_half_angle;
           end
-          // w(x) keeps bits 30:0 of the angle difference, sign-extended
-          result_q[slot].e_sc_noncoherent <=
-              angle_t'(signed'(31'(b1i_angle_q[slot] - result_angle)));
         end
         OP_DLL: begin
           result_q[slot].dll <= result_ratio;
@@ -533,8 +558,32 @@ module lnt_disc
         end
       endcase
     end
+    // w(x) keeps bits 30:0 of the angle difference, sign-extended
+    if (pilot_valid_q) begin
+      result_q[pilot_slot_q].e_sc_noncoherent <=
+          angle_t'(signed'(31'(pilot_b1i_q - pilot_angle_q)));
+    end
     if (cn0_valid) begin
       result_q[cn0_slot].cn0 <= cn0;
+    end
+  end
+
+  // The slot's B1I angle is selected a cycle before the subtract, because
+  // the select and a 31-bit subtract do not fit in the result cycle. The
+  // pilot's done flag follows the write, so no record leaves without it.
+  always_ff @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      pilot_valid_q <= 1'b0;
+    end else begin
+      pilot_valid_q <= result_valid && (result_id.op == OP_PROMPT_PILOT);
+    end
+  end
+
+  always_ff @(posedge clk_core) begin
+    if (result_valid && (result_id.op == OP_PROMPT_PILOT)) begin
+      pilot_slot_q  <= slot;
+      pilot_angle_q <= result_angle;
+      pilot_b1i_q   <= b1i_angle_q[slot];
     end
   end
 
@@ -550,13 +599,15 @@ module lnt_disc
           OP_PROMPT_B1I: done_q[slot][DONE_B1I] <= 1'b1;
           OP_FLL: done_q[slot][DONE_FLL] <= 1'b1;
           OP_FLL_LONG: done_q[slot][DONE_FLL_LONG] <= 1'b1;
-          OP_PROMPT_PILOT: done_q[slot][DONE_PILOT] <= 1'b1;
           OP_DLL: done_q[slot][DONE_DLL] <= 1'b1;
           OP_PLL_METRIC: done_q[slot][DONE_PLL_METRIC] <= 1'b1;
           OP_SC_METRIC: done_q[slot][DONE_SC_METRIC] <= 1'b1;
           default: begin
           end
         endcase
+      end
+      if (pilot_valid_q) begin
+        done_q[pilot_slot_q][DONE_PILOT] <= 1'b1;
       end
       if (cn0_valid) begin
         done_q[cn0_slot][DONE_CN0] <= 1'b1;

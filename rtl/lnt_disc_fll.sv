@@ -99,7 +99,7 @@ module lnt_disc_fll
   function automatic parts_t multiply(fll_sum_t a, fll_sum_t b);
     pieces_t a_pieces;
     pieces_t b_pieces;
-    parts_t parts;
+    parts_t  parts;
     a_pieces = cut(a);
     b_pieces = cut(b);
     for (int unsigned i = 0; i < PIECES; i++) begin
@@ -137,11 +137,11 @@ module lnt_disc_fll
     return sum;
   endfunction
 
-  function automatic logic signed [HIGH_W-1:0] join_high(classes_t classes,
-                                                         logic [CARRY_W-1:0] carry);
+  // High half of the classes without the carry of the low half
+  function automatic logic signed [HIGH_W-1:0] join_high(classes_t classes);
     logic signed [HIGH_W-1:0] sum;
     logic signed [S_W-1:0] term;
-    sum = signed'(HIGH_W'(carry));
+    sum = '0;
     for (int unsigned c = 0; c < CLASSES; c++) begin
       term = S_W'(classes[c]) <<< (c * PIECE_W);
       sum  = sum + HIGH_W'(term >>> LOW_W);
@@ -182,6 +182,10 @@ module lnt_disc_fll
   classes_t cross_q;
   logic [LOW_W+CARRY_W-1:0] dot_low_q;
   logic [LOW_W+CARRY_W-1:0] cross_low_q;
+  logic signed [HIGH_W-1:0] dot_high_q;
+  logic signed [HIGH_W-1:0] cross_high_q;
+  logic signed [HIGH_W-1:0] dot_high;
+  logic signed [HIGH_W-1:0] cross_high;
 
   // Offsets after the start
   always_ff @(posedge clk) begin
@@ -211,7 +215,7 @@ module lnt_disc_fll
   // Previous sums, read on the start and held on the three product offsets
   // by reading again. The write on the take is a full period before the
   // channel's next read.
-  assign read_enable  = start || at_q[AT_FLL_EARLY] || at_q[AT_FLL_LATE];
+  assign read_enable = start || at_q[AT_FLL_EARLY] || at_q[AT_FLL_LATE];
   assign write_enable = at_q[AT_TAKE];
 
   lnt_ram_1r1w #(
@@ -292,36 +296,41 @@ module lnt_disc_fll
   end
 
   // Dot (real part) and cross (imaginary part) by weight, summed over the
-  // three products
+  // three products. The class sums are cleared on the offset before the first
+  // product, so that no select of the old sum sits in front of the add.
   assign parts_valid = at_q[AT_PARTS] || at_q[AT_PARTS+1] || at_q[AT_PARTS+2];
 
   always_ff @(posedge clk) begin
-    if (parts_valid) begin
+    if (at_q[AT_PARTS-1]) begin
+      dot_q   <= '0;
+      cross_q <= '0;
+    end else if (parts_valid) begin
       for (int unsigned c = 0; c < CLASSES; c++) begin
-        dot_q[c] <= (at_q[AT_PARTS] ? class_t'(0) : dot_q[c]) +
-            class_sum(re_re_q, im_im_q, 1'b0, c);
-        cross_q[c] <= (at_q[AT_PARTS] ? class_t'(0) : cross_q[c]) +
-            class_sum(im_re_q, re_im_q, 1'b1, c);
+        dot_q[c]   <= dot_q[c] + class_sum(re_re_q, im_im_q, 1'b0, c);
+        cross_q[c] <= cross_q[c] + class_sum(im_re_q, re_im_q, 1'b1, c);
       end
     end
   end
 
-  // S from its classes, low half first
+  // S from its classes: both halves, then the carry of the low half
   always_ff @(posedge clk) begin
     if (at_q[AT_JOIN_LOW]) begin
-      dot_low_q   <= join_low(dot_q);
+      dot_low_q <= join_low(dot_q);
       cross_low_q <= join_low(cross_q);
+      dot_high_q <= join_high(dot_q);
+      cross_high_q <= join_high(cross_q);
     end
   end
 
+  // The carry is added at the width of the high half, which is sign extended
+  // after, so the carry chain stays HIGH_W bits long
+  assign dot_high   = dot_high_q + signed'(HIGH_W'(dot_low_q[LOW_W+:CARRY_W]));
+  assign cross_high = cross_high_q + signed'(HIGH_W'(cross_low_q[LOW_W+:CARRY_W]));
+
   always_ff @(posedge clk) begin
     if (at_q[AT_JOIN_HIGH]) begin
-      s_re <= signed'({
-        (FLL_W - LOW_W)'(join_high(dot_q, dot_low_q[LOW_W+:CARRY_W])), dot_low_q[LOW_W-1:0]
-      });
-      s_im <= signed'({
-        (FLL_W - LOW_W)'(join_high(cross_q, cross_low_q[LOW_W+:CARRY_W])), cross_low_q[LOW_W-1:0]
-      });
+      s_re <= signed'({(FLL_W - LOW_W)'(dot_high), dot_low_q[LOW_W-1:0]});
+      s_im <= signed'({(FLL_W - LOW_W)'(cross_high), cross_low_q[LOW_W-1:0]});
     end
   end
 

@@ -1,8 +1,9 @@
 // Back end of the integration pipeline: FLL piece products (X), partial
-// products (Y), full products (Z), the sum of the three FLL terms and the state
-// read (E), accumulation into the channel's sums (F), and write-back with the
-// record pushes (W). These stages never stall, so an operation handed over by
-// the lookup stage writes back exactly six cycles later.
+// products (Y), full products (Z, which also reads the channel's state), the
+// sum of the three FLL terms and the registered state (E), accumulation into
+// the channel's sums (F), and write-back with the record pushes (W). These
+// stages never stall, so an operation handed over by the lookup stage writes
+// back exactly six cycles later.
 module lnt_dump_sum
   import lnt_pkg::*;
 #(
@@ -22,7 +23,7 @@ module lnt_dump_sum
     input logic                              op_last,
     input logic                              op_underrun,
     input wipe_t                             op_wipe,
-    input force_t                            op_force,
+    input logic                              op_parity,
     input logic                              op_lost,
     input logic                              op_fresh,
     input logic                              op_first,
@@ -50,6 +51,10 @@ module lnt_dump_sum
     output intg_t intg_record,
     input logic intg_full,
     output logic queue_overflow,
+    output logic words_read,
+    output logic [CHAN_W-1:0] words_channel,
+    output logic words_parity,
+    input force_t words,
     output logic sym_push,
     output sym_t sym_record,
     input chan_cfg_t [NUM_CHANNELS-1:0] chan_cfg
@@ -84,7 +89,7 @@ module lnt_dump_sum
     logic last;
     logic underrun;
     wipe_t wipe;
-    force_t in_force;
+    logic parity;
   } tag_t;
 
   typedef struct packed {
@@ -139,6 +144,7 @@ module lnt_dump_sum
   word_t [NUM_CORRELATORS-1:0] f_add_i;
   word_t [NUM_CORRELATORS-1:0] f_add_q;
   logic [NUM_CORRELATORS-1:0] f_negate;
+  state_t f_state;
 
   logic w_valid;
   (* keep *) logic w_write;
@@ -147,7 +153,6 @@ module lnt_dump_sum
   logic [GEN_W-1:0] w_gen;
   mode_e w_mode;
   wipe_t w_wipe;
-  force_t w_force;
   logic [EPOCH_W-1:0] w_end_epoch;
   logic w_last;
   logic w_first;
@@ -199,7 +204,7 @@ module lnt_dump_sum
           last: op_last,
           underrun: op_underrun,
           wipe: op_wipe,
-          in_force: op_force
+          parity: op_parity
       };
       x_flags <= flags_t'{
           fresh: op_fresh,
@@ -262,7 +267,7 @@ module lnt_dump_sum
   end
 
   //--------------------------------------------------------------------------
-  // Stage E: sum of the FLL terms, wipe signs, state read
+  // Stage E: sum of the FLL terms, wipe signs, registered state
 
   typedef logic signed [FLL_W-1:0] fll_sum_t;
 
@@ -332,6 +337,10 @@ module lnt_dump_sum
     e_negate[CORR_BOC6_P] = e_sec_negate;
   end
 
+  // The state is read a stage early and registered before the add, because
+  // the macro's read, its row select and a word add do not fit in one cycle.
+  // The channel's previous operation has written back by then, since a
+  // channel enters only when none of its operations is in these stages.
   lnt_ram_1r1w #(
       .DEPTH(NUM_CHANNELS),
       .WIDTH($bits(state_t))
@@ -341,8 +350,8 @@ module lnt_dump_sum
       .wr_addr  (w_channel),
       .wr_data  (w_state),
       .rd_clk   (clk),
-      .rd_enable(e_valid && !e_tag.init),
-      .rd_addr  (e_tag.channel),
+      .rd_enable(z_valid && !z_tag.init),
+      .rd_addr  (z_tag.channel),
       .rd_data  (state_read)
   );
 
@@ -362,6 +371,7 @@ module lnt_dump_sum
       f_cross_sum <= e_cross_sum;
       f_dot_sum <= e_dot_sum;
       f_negate <= e_negate;
+      f_state <= state_read;
       for (int unsigned k = 0; k < NUM_CORRELATORS; k++) begin
         f_add_i[k] <= unsigned'(intg_sum_t'(e_sum_i[k])) ^ {INTG_W{e_negate[k]}};
         f_add_q[k] <= unsigned'(intg_sum_t'(e_sum_q[k])) ^ {INTG_W{e_negate[k]}};
@@ -384,13 +394,13 @@ module lnt_dump_sum
   always_comb begin
     f_base = '0;
     if (!f_tag.init && !f_flags.fresh) begin
-      f_base = state_read;
+      f_base = f_state;
     end
     f_base.sym_i = '0;
     f_base.sym_q = '0;
     if (!f_tag.init && !f_flags.sym_load) begin
-      f_base.sym_i = state_read.sym_i;
-      f_base.sym_q = state_read.sym_q;
+      f_base.sym_i = f_state.sym_i;
+      f_base.sym_q = f_state.sym_q;
     end
   end
 
@@ -438,7 +448,6 @@ module lnt_dump_sum
       w_gen <= f_tag.gen;
       w_mode <= f_tag.mode;
       w_wipe <= f_tag.wipe;
-      w_force <= f_tag.in_force;
       w_end_epoch <= next_epoch(f_tag.epoch);
       w_last <= f_tag.last;
       w_first <= f_flags.first;
@@ -448,6 +457,12 @@ module lnt_dump_sum
       w_epochs <= (f_span_wrapped >= SPAN_MAX) ? '1 : EPOCHS_W'(f_span_wrapped + 1'b1);
     end
   end
+
+  // The words of the integration are read as its last partial sum leaves
+  // the accumulation, so they reach the record in the write-back cycle.
+  assign words_read = f_valid && !f_tag.init && f_tag.last;
+  assign words_channel = f_tag.channel;
+  assign words_parity = f_tag.parity;
 
   //--------------------------------------------------------------------------
   // Stage W: write-back, records and events
@@ -483,7 +498,7 @@ module lnt_dump_sum
           underrun: w_state.underrun,
           lost: w_state.lost,
           wipe: w_wipe,
-          in_force: w_force,
+          in_force: words,
           sum_i: w_state.sum_i,
           sum_q: w_state.sum_q,
           fll_cross: w_state.fll_cross,

@@ -81,7 +81,7 @@ std::vector<Candidate> candidates() {
       {"three-level table, dither 4 steps", three_level_table(13)},
       {"monotone 7-level table, 1 step", octant_table(kDistinct, 11)},
       {"monotone 7-level table, 2 steps", octant_table(kDistinct, 12)},
-      {"pair-sum table, dither 2 steps", octant_table(kPairs, 12)},
+      {"pair-sum table, no correction", octant_table(kPairs, 12)},
       {"quad-sum table, dither 4 steps", octant_table(kQuads, 13)},
   };
 }
@@ -120,7 +120,7 @@ unsigned distinct_entries(const lnt::CarrierWipe &wipe) {
 // B1I on an all-zero code with its B1I carrier parked at one phase, and the
 // input is a constant real sample, so the prompt is the mean table entry.
 
-constexpr unsigned kSweepRuns = 8;
+constexpr unsigned kSweepRuns = 16;
 constexpr unsigned kSweepPhases = kSweepRuns * lnt::kChannels;
 constexpr uint64_t kSweepStart = 4096;
 constexpr uint64_t kSweepSamples = 40 * 20000;
@@ -192,7 +192,7 @@ void sweep(const lnt::CarrierWipe &wipe, SweepResult &result) {
       Complex sum(0.0, 0.0);
       for (uint64_t n = kSweepStart; n <= last[c]; ++n) {
         if (n >= first[c]) {
-          const unsigned k = uint32_t(sweep_phase(j) + (uint32_t(dither) << wipe.dither_shift)) >> 27;
+          const unsigned k = wipe.index(sweep_phase(j), dither);
           sum += Complex(wipe.cos_values[k], wipe.sin_values[k]);
         }
         dither = uint16_t((dither >> 1) ^ ((dither & 1) ? lnt::kDitherMask : 0));
