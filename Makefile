@@ -555,7 +555,7 @@ $(COV_DIR)/top/build.ok: FORCE
 	@echo "coverage: build"
 	@if { $(VERILATOR) $(VL_COMMON) $(COV_FLAGS) --top-module $(TB_TOP) -Mdir $(@D) $(SIM_RTL) \
 	    $(abspath $(MODEL_SRC) $(TB_CPP)) && $(call vl_compile,$(@D),$(TB_TOP)); } > $(@D)/build.log 2>&1; \
-	  then touch $@; else rm -f $@; fi
+	  then touch -r $(@D)/V$(TB_TOP) $@; else rm -f $@; fi
 
 $(COV_DIR)/unit/%/build.ok: FORCE
 	@mkdir -p $(@D)
@@ -563,8 +563,12 @@ $(COV_DIR)/unit/%/build.ok: FORCE
 	@if { $(VERILATOR) $(VL_COMMON) $(COV_FLAGS) --top-module $(call unit_top,$*) -Mdir $(@D) \
 	    -f $(call unit_dir,$*)/$(patsubst %_unit,%,$*).f $(call unit_cpp,$*) && \
 	    $(call vl_compile,$(@D),$(call unit_top,$*)); } > $(@D)/build.log 2>&1; \
-	  then touch $@; else rm -f $@; fi
+	  then touch -r $(@D)/V$(call unit_top,$*) $@; else rm -f $@; fi
 
+# build.ok takes the time of its binary, so a data file stays valid until the
+# binary is rebuilt, and a make coverage that was stopped goes on with the
+# runs it had not finished. A failed run that wrote its data file is not run
+# again until the binary changes or the data file is removed.
 $(foreach run,$(COV_RUNS),$(eval $(COV_DIR)/dat/$(run).dat: $(call cov_build,$(run))/build.ok))
 
 # A run that does not pass leaves a .fail file beside its log. Its data file
