@@ -142,7 +142,7 @@ test's own code changed after its run, the row says so.
 | boundary: every register against the specification's tables (regs_map), every interrupt source (irq_sources), rings that wrap and split (dma_rings), both resets with channels tracking (reset_smp_tracking, reset_core_tracking), the worst host code-SRAM access 24 cycles against the 64-cycle limit (host_wait) | `make test` |
 | formal: the slot scheduler's start write proved without a depth bound by PDR (98 s), and its delivery (once per channel per sample, the start sample, the record generation) by k-induction with six strengthening invariants, each asserted (56 s); both in CI | `make formal` |
 | 36 mutant rows, three for every unit, all in CI. M020 and M031 proved equivalent with the Yosys equivalence passes and M010 by k-induction in its own harness, so no row is waived without a proof. M036 once ended on its wall-clock limit while its faults flooded the log; a top-level test now ends at its 30th error, and the row is killed at core cycle 280,906 of dma_resp_err | `make mutants`, `make mutants-prove` |
-| line and branch coverage per unit, over six of the seven unit benches (pullin_unit fails as listed and writes no data) and 20 of the 47 top-level tests of make test (the other 27 did not run for lack of time): every unit at 94.5% to 100% of lines and 90.8% to 100% of branches with the excluded points left out, and 74.7% (lnt_disc) to 100% raw; 47 unhit lines and branches in the register windows and lnt_dma have no reason, each aimed at by a run left out. 103 of 148 cover points hit, every sequencer state and transition among them, and 20 unhit without a reason, so the target fails | `make coverage` |
+| line and branch coverage per unit, on this tree's RTL over 33 of the 54 runs (the unit benches but pullin_unit, which fails as listed, and 27 top-level tests; 20 did not finish in the session): every unit at 96.9% to 100% of lines and branches with the excluded points left out (lnt_smp_in 97.9/98.2, lnt_regs 98.2/97.3, lnt_nco 98.6/98.8, lnt_code_mem 100/97.3, lnt_corr 100/100, lnt_dump 100/97.2, lnt_disc 99.5/100, lnt_loop 99.8/96.9, lnt_chan_seq 99.0/98.3, lnt_meas 100/100, lnt_dma 100/100, lnt_acq 100/98.3); every unhit line and branch (272) has a reason in `dv/cov/exclusions.txt`. 119 of 151 cover points hit, 27 unhit with a reason and 5 without one (listed below), so the target fails | `make coverage` |
 | full-size synthesis at the ASAP7 slow corner, one run of this tree: 899,728 cells (223,543 registers, 38 fakeram7_2048x39, 64 fakeregfile_128x64), 277,557 um2 (standard cells 132,498 um2); clk_core misses 400 MHz by 73.1 ps at ideal clocks (7 endpoints, total negative slack -173 ps) with 137 endpoints under the 100 ps margin; clk_smp meets with 2,320 ps to spare; the NCO lanes' read-known flag has 1,418.7 ps of slack; no array of over 4,096 bits in flops; built for 2,300 ps and timed against the 2,500 ps SDC. Two runs of one tree gave the same netlist in the last two rounds, so one run was made here. The branches of this round, each synthesized alone, gave -80.1 ps and -25.1 ps | `make synth` |
 | layout of five units of this tree at 400 MHz and 40 MHz: every net routed, 0 DRC violations, no negative setup or hold slack at WC or BC, each routed netlist proved equivalent to its RTL; worst clk_core setup WC 235.6 ps (lnt_loop), hold BC 1.2 ps (lnt_dma), clk_smp setup WC 2,335.6 ps (lnt_smp_in) | `make pnr` |
 | the synthesized lnt_top from unknown state: every control output known out of reset, and the AXI4-Lite test passes | `make gate-sim` |
@@ -160,7 +160,7 @@ test's own code changed after its run, the row says so.
 | Synthesis slack varies by about 100 ps between runs of changed logic | two runs of one tree give the same netlist, but a path untouched by a change has moved from 326 to -73 ps between runs with changes elsewhere |
 | SEQ_SC_LOCK_THR cannot hold a channel out of subcarrier lock | the metric Jbar / (Pbar - Nbar) is about 1.17 with B1I as strong as B1C and saturates at 32767, which meets the largest threshold. joint_fallback therefore loses the subcarrier by B1I power drops. A metric in 1/16384 units would leave room above it |
 | late_update fails: with lnt_dump's integration output held over two dumps, LATE_UPDATE counts 2 as expected, but the one-record-per-channel assertions of lnt_disc and lnt_chan_seq fail when a channel's two queued integrations follow each other, and one channel ends 60 Hz off | the dump queue allows 32 integrations and a late update needs a backlog, but lnt_disc and lnt_chan_seq assume one integration of a channel in flight; the specification does not state that limit. Not fixed |
-| `make coverage` fails: 27 of the 47 top-level tests of make test did not run, and 47 lines and branches and 20 cover points that those runs aim at are unhit without a reason | the coverage build runs at about 3,300 core cycles a second, and the run was stopped after 48 minutes; the reasons in `dv/cov/exclusions.txt` that speak of "this set" are from an earlier run |
+| `make coverage` fails: 20 top-level runs of make test did not finish on this tree (nine of them have never run in the coverage build: restart_in_flight, epochs_change_queued, acq_host, acq_load, reset_smp_tracking, reset_core_tracking, sec_ram_full, stop_cancels_request, fifo_overflow), and 5 cover points are unhit without a reason: lnt_dump_chk.c_stale and lnt_nco_chk.c_stop_pulse, whose runs did not finish, and lnt_loop_chk.c_stale_before_row, lnt_loop_chk.c_start_waits and lnt_nco_lane_chk.c_host_read_deferred, which no run on any tree has hit, stale_drop and loss_track_off included | the coverage build runs at about 5,600 core cycles per CPU second and the runs got a fraction of a core beside the long tests; a stopped make coverage now goes on with the runs it has not finished. lnt_meas_chk.c_missed_in_bank_window cannot be hit by make test (epoch flags are at least two samples apart and the window lasts about one round), so it is either misaimed or needs a test where a full FIFO moves a flag onto the next sample |
 | The handoff section of the specification understates how far an NH sign change moves the B1I peak: with 1 ms blocks it reaches 600 Hz or more | a mode 1 request after a loss whose grid reaches beyond 500 Hz from D_last (5 bins of 250 Hz, or 3 bins of more than 250 Hz) could be handed off past what pull-in absorbs; `make reacq-study` shows the 504 Hz case of acq_reacq |
 | acq_reacq_all does not check that no channel is handed off twice or that the queue ends empty, and a channel that fails its pull-in could fail it for a reason outside R15 | acq_reacq_all_queue checks both, with the engine off so that channel requests fill the queue; it passed (110.5 million core cycles), and acq_reacq_all is kept beside it |
 | The lock profile of the joint tests (a 30 Hz third-order PLL) loses carrier lock 68 to 100 epochs after the start under 300 Hz/s at plus or minus 49.9 kHz in the floating-point model, in modes 5 and 1 (model test test_doppler_ramp, listed: 3, 0, 2 and 0 of 50 starts hold 300 epochs). joint_doppler_ends_coherent ends after 16 epochs, before that | the pull-in profile leaves the acceleration state at zero, and the ramp rings the lock PLL, whose poles are damped by about 0.2, to about 0.13 cycle of phase error; at 100 Hz/s or with a 40 Hz lock PLL 50 of 50 hold. A profile choice, not traced on the RTL |
