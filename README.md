@@ -142,7 +142,7 @@ test's own code changed after its run, the row says so.
 | boundary: every register against the specification's tables (regs_map), every interrupt source (irq_sources), rings that wrap and split (dma_rings), both resets with channels tracking (reset_smp_tracking, reset_core_tracking), the worst host code-SRAM access 24 cycles against the 64-cycle limit (host_wait) | `make test` |
 | formal: the slot scheduler's start write proved without a depth bound by PDR (98 s), and its delivery (once per channel per sample, the start sample, the record generation) by k-induction with six strengthening invariants, each asserted (56 s); both in CI | `make formal` |
 | 36 mutant rows, three for every unit, all in CI. M020 and M031 proved equivalent with the Yosys equivalence passes and M010 by k-induction in its own harness, so no row is waived without a proof. M036 once ended on its wall-clock limit while its faults flooded the log; a top-level test now ends at its 30th error, and the row is killed at core cycle 280,906 of dma_resp_err | `make mutants`, `make mutants-prove` |
-| line and branch coverage per unit, on this tree's RTL over 33 of the 54 runs (the unit benches but pullin_unit, which fails as listed, and 27 top-level tests; 20 did not finish in the session): every unit at 96.9% to 100% of lines and branches with the excluded points left out (lnt_smp_in 97.9/98.2, lnt_regs 98.2/97.3, lnt_nco 98.6/98.8, lnt_code_mem 100/97.3, lnt_corr 100/100, lnt_dump 100/97.2, lnt_disc 99.5/100, lnt_loop 99.8/96.9, lnt_chan_seq 99.0/98.3, lnt_meas 100/100, lnt_dma 100/100, lnt_acq 100/98.3); every unhit line and branch (272) has a reason in `dv/cov/exclusions.txt`. 119 of 151 cover points hit, 27 unhit with a reason and 5 without one (listed below), so the target fails | `make coverage` |
+| line and branch coverage per unit, on this tree's RTL over 33 of the 54 runs (the unit benches but pullin_unit, which fails as listed, and 27 top-level tests; 20 did not finish in the time given to the run): every unit at 96.9% to 100% of lines and branches with the excluded points left out (lnt_smp_in 97.9/98.2, lnt_regs 98.2/97.3, lnt_nco 98.6/98.8, lnt_code_mem 100/97.3, lnt_corr 100/100, lnt_dump 100/97.2, lnt_disc 99.5/100, lnt_loop 99.8/96.9, lnt_chan_seq 99.0/98.3, lnt_meas 100/100, lnt_dma 100/100, lnt_acq 100/98.3); every unhit line and branch (272) has a reason in `dv/cov/exclusions.txt`. 119 of 151 cover points hit, 27 unhit with a reason and 5 without one (listed below), so the target fails | `make coverage` |
 | full-size synthesis at the ASAP7 slow corner, one run of this tree: 899,728 cells (223,543 registers, 38 fakeram7_2048x39, 64 fakeregfile_128x64), 277,557 um2 (standard cells 132,498 um2); clk_core misses 400 MHz by 73.1 ps at ideal clocks (7 endpoints, total negative slack -173 ps) with 137 endpoints under the 100 ps margin; clk_smp meets with 2,320 ps to spare; the NCO lanes' read-known flag has 1,418.7 ps of slack; no array of over 4,096 bits in flops; built for 2,300 ps and timed against the 2,500 ps SDC. Two runs of one tree gave the same netlist in the last two rounds, so one run was made here. The branches of this round, each synthesized alone, gave -80.1 ps and -25.1 ps | `make synth` |
 | layout of five units of this tree at 400 MHz and 40 MHz: every net routed, 0 DRC violations, no negative setup or hold slack at WC or BC, each routed netlist proved equivalent to its RTL; worst clk_core setup WC 235.6 ps (lnt_loop), hold BC 1.2 ps (lnt_dma), clk_smp setup WC 2,335.6 ps (lnt_smp_in) | `make pnr` |
 | the synthesized lnt_top from unknown state: every control output known out of reset, and the AXI4-Lite test passes. From the netlist of the tree before this one; not rerun on this tree | `make gate-sim` |
