@@ -90,6 +90,8 @@ domain running.
        reset value. All AXI4-Lite ready and valid outputs, ``m_axi_awvalid``,
        ``m_axi_wvalid``, ``m_axi_bready`` and ``irq`` are low. After reset the
        FIFO is flushed, no gap is counted and the sample index restarts at 0.
+       This holds also when the core reset falls inside a sample reset:
+       SAMPLE_GAP stays 0 and no gap is flagged.
 
 No port accepts a transfer while the logic behind it is in reset. The AXI4-Lite
 ready outputs are low for as long as ``rst_core_n`` is low, and they may rise
@@ -910,6 +912,10 @@ Discriminator registers
      - ``[3:0]`` SHIFT, the smoothing shift SH of C/N0 and the lock metrics,
        1 to 10. Other values are refused.
 
+The discriminators read these registers as they handle each integration, so a
+write applies from the next integration handled after it, which may be one
+whose dump came before the write.
+
 Loop filter registers
 ---------------------
 
@@ -1105,6 +1111,9 @@ Channel c has a block at 0x07100 + 0x10 c.
      - ``[7:0]`` enables of the event bits.
 
 A dwell other than SEQ_DWELL_FLL, a count or an ACQ limit of 0 is refused.
+The sequencer reads the three lock thresholds as it handles each integration,
+so a write applies from the next integration handled after it, which may be
+one whose dump came before the write.
 
 .. list-table:: SEQ_CH_STATE fields
    :header-rows: 1
@@ -1415,7 +1424,7 @@ commit, and the live registers show the running context. Offsets 0x30 to 0x3C,
      - NCO_STG_B1C_PHASE
      - RW
      - 0
-     - B1C carrier phase at the start sample.
+     - B1C carrier phase at the start sample. The cycle count starts at 0.
    * - 0x04
      - NCO_STG_B1C_FREQ
      - RW
@@ -1425,7 +1434,7 @@ commit, and the live registers show the running context. Offsets 0x30 to 0x3C,
      - NCO_STG_B1I_PHASE
      - RW
      - 0
-     - B1I carrier phase at the start sample.
+     - B1I carrier phase at the start sample. The cycle count starts at 0.
    * - 0x0C
      - NCO_STG_B1I_FREQ
      - RW
@@ -1932,10 +1941,13 @@ integration on that bit and does not count half-epochs itself. An integration
 ends at an epoch boundary. The sample that ends it is the channel's dump
 sample, and the end is its dump.
 
-The integration length in force, N_cur, changes only at a dump. At each dump the
-channel sets ``N_cur = N_eff``, the largest member of the allowed set A that
-does not exceed ``CH_MODE.EPOCHS``, evaluated after the phases and flags of
-that dump apply. A is the intersection of:
+The integration length in force, N_cur, changes only at a dump. Where N_cur is
+applied to one integration (C/N0, the loop's N and N_k, dwell and loss counts,
+the pilot check and the ambiguity window) it means the epochs that integration
+holds, the N of its dump record. At each dump the channel sets
+``N_cur = N_eff``, the largest member of the allowed set A that does not
+exceed ``CH_MODE.EPOCHS``, evaluated after the phases and flags of that dump
+apply. A is the intersection of:
 
 * In modes 1, 2 and 5 (B1I data), {1} until the NH phase is valid and the
   divisors of 20 (1, 2, 4, 5, 10, 20) afterwards.
@@ -2283,13 +2295,13 @@ BOC(1,1) axis, to the pilot prompt:
      - B1I
      - none
    * - 2, 5
-     - PULL_IN
+     - HANDOFF, PULL_IN
      - B1I P
      - two-quadrant
      - B1I
      - open
    * - 2, 5
-     - later states
+     - all other states
      - P_C
      - see below
      - B1I
@@ -2766,9 +2778,9 @@ integrations that cover 10 epochs. If the sum is negative it commits a B1C
 half-cycle step, which applies at the next dump. The subcarrier delay is taken
 modulo T_s, so the step leaves it unchanged. At the dump where the step applies,
 or at once for a positive sum, the polarity is confirmed, the PILOT event is
-set, the PLL becomes four-quadrant and integrations may exceed 10 epochs. A
-write that makes the secondary phase invalid clears the confirmation at the
-dump where it applies.
+set, the PLL is four-quadrant from the next integration and integrations may
+exceed 10 epochs. A write that makes the secondary phase invalid clears the
+confirmation at the dump where it applies.
 
 The check runs in PLL_LOCK and later states in automatic operation. An
 integration without PLL_LOCKED, without the secondary phase in force, or with
@@ -2825,7 +2837,8 @@ Commands
        Discriminators, lock metrics and records carry on. The channel keeps
        its words until the host commits new ones. A queued or running search
        of the channel is withdrawn, and its request waits, pending, until
-       AUTO. A handoff whose start is already being computed completes.
+       AUTO. A detection that waits for its handoff is kept and handed off
+       after AUTO. A handoff whose start is already being computed completes.
    * - 4
      - AUTO
      - Ends manual operation. The sequencer resumes in its present state with
@@ -3104,8 +3117,12 @@ formed from them as in the mode table with a zero DLL term. Then
 and both carrier phases are 0. W_K is unsigned here, and sample indices are
 added and subtracted modulo 2^48. The 2 moves the result from the middle of a
 five-sample group to its first sample. The handoff clears the VALID bits of
-both phase registers. The remaining error is about 0.3 tick and 250 Hz, within
-the plus or minus half a tick and 500 Hz that pull-in absorbs. On B1I an NH transition
+both phase registers once the start context is computed, before the start is
+offered (NH first, then the secondary phase). They stay cleared if the start
+is then refused, and a STOP, ACQUIRE or host start that withdraws the
+detection meanwhile may find either or both cleared. The remaining error is
+about 0.3 tick and 250 Hz, within the plus or minus half a tick and 500 Hz
+that pull-in absorbs. On B1I an NH transition
 inside a coherent block can move the peak by up to about one bin step, or hide
 it when the epoch edges fall mid-block, so a mode 1 handoff can be up to about
 500 Hz off and a search may need a retry.
@@ -3237,7 +3254,9 @@ A record starts with a header word. Word k of a record is at byte offset
      - Content
    * - 0
      - ``[34:30]``
-     - N, epochs in the integration.
+     - N, epochs in the integration. N is 1 for the first integration after a
+       start, wherever the start sample lies in its epoch, unless a lost
+       partial sum makes it run on.
    * - 0
      - ``[35]``, ``[36]``
      - B1C and B1I half-cycle steps applied at the dump that began the
@@ -3259,7 +3278,8 @@ A record starts with a header word. Word k of a record is at byte offset
      - W_C and W_I in force during the integration.
    * - 2
      - ``[31:0]``, ``[63:32]``
-     - W_K in force. Slew rate applied at the dump that began the integration.
+     - W_K in force. Slew rate applied at the dump that began the integration,
+       0 if none.
    * - 3-11
      - ``[31:0]``, ``[63:32]``
      - Real and imaginary integration sums of correlators 0 to 8.
