@@ -159,7 +159,7 @@ test's own code changed after its run, the row says so.
 | The core clock misses 400 MHz by 73.1 ps at ideal clocks (7 endpoints), and 137 endpoints have under 100 ps of slack, the margin held against the variation between runs (`make synth`). This was the second round of restructuring for the core clock, so the miss is listed and not chased further | the failing groups are lnt_dump_sum's three-term FLL sums in stage E (cross -73.1 ps, dot -38.6 ps), which adding two of the terms a stage earlier would fix, and lnt_acq's alignment delta (-22.2 ps). The round removed the earlier groups: lnt_disc_lock's smoothing chain (now at least 285 ps), the dump state accumulation (register-file read registered before the add), the dump FLL products (5-bit pieces, carry-select join) and the slot select of the B1I angle in lnt_disc. Between the round's branches the worst group moved between lnt_disc, lnt_chan_seq's ambiguity sum (-64 ps in one run), lnt_dump_sum and lnt_acq's queue (-25 ps in another), which is the run-to-run variation of changed logic |
 | Synthesis slack varies by about 100 ps between runs of changed logic | two runs of one tree give the same netlist, but a path untouched by a change has moved from 326 to -73 ps between runs with changes elsewhere |
 | SEQ_SC_LOCK_THR cannot hold a channel out of subcarrier lock | the metric Jbar / (Pbar - Nbar) is about 1.17 with B1I as strong as B1C and saturates at 32767, which meets the largest threshold. joint_fallback therefore loses the subcarrier by B1I power drops. A metric in 1/16384 units would leave room above it |
-| late_update fails: with lnt_dump's integration output held over two dumps, LATE_UPDATE counts 2 as expected, but the one-record-per-channel assertions of lnt_disc and lnt_chan_seq fail when a channel's two queued integrations follow each other, and one channel ends 60 Hz off | the dump queue allows 32 integrations and a late update needs a backlog, but lnt_disc and lnt_chan_seq assume one integration of a channel in flight; the specification does not state that limit. Not fixed |
+| late_update fails: channel 0 ends 59.3 Hz off after its 40 Hz handoff, against a limit of 92% of 40 Hz. LATE_UPDATE reads 2 as expected, and the one-record-per-channel assertions of lnt_disc and lnt_chan_seq pass | the pull-in PLL slips half a cycle at epoch 10344: its error runs to -0.237 cycle against the range of plus or minus 0.25 cycle of the two-quadrant discriminator used before the pilot is confirmed. The same seed run without the held output slips at the same epoch and ends 60.3 Hz off, so the slip comes from the stimulus and the pull-in profile, not from the late updates |
 | `make coverage` fails: 20 top-level runs of make test did not finish on this tree (nine of them have never run in the coverage build: restart_in_flight, epochs_change_queued, acq_host, acq_load, reset_smp_tracking, reset_core_tracking, sec_ram_full, stop_cancels_request, fifo_overflow), and 5 cover points are unhit without a reason: lnt_dump_chk.c_stale and lnt_nco_chk.c_stop_pulse, whose runs did not finish, and lnt_loop_chk.c_stale_before_row, lnt_loop_chk.c_start_waits and lnt_nco_lane_chk.c_host_read_deferred, which no run on any tree has hit, stale_drop and loss_track_off included | the coverage build runs at about 5,600 core cycles per CPU second and the runs got a fraction of a core beside the long tests; a stopped make coverage now goes on with the runs it has not finished. lnt_meas_chk.c_missed_in_bank_window cannot be hit by make test (epoch flags are at least two samples apart and the window lasts about one round), so it is either misaimed or needs a test where a full FIFO moves a flag onto the next sample |
 | The handoff section of the specification understates how far an NH sign change moves the B1I peak: with 1 ms blocks it reaches 600 Hz or more | a mode 1 request after a loss whose grid reaches beyond 500 Hz from D_last (5 bins of 250 Hz, or 3 bins of more than 250 Hz) could be handed off past what pull-in absorbs; `make reacq-study` shows the 504 Hz case of acq_reacq |
 | acq_reacq_all does not check that no channel is handed off twice or that the queue ends empty, and a channel that fails its pull-in could fail it for a reason outside R15 | acq_reacq_all_queue checks both, with the engine off so that channel requests fill the queue; it passed (110.5 million core cycles), and acq_reacq_all is kept beside it |
