@@ -2694,7 +2694,10 @@ A loss takes precedence over a fallback, and a fallback over a step forward
 made by the same integration. The loss counts run on when the channel moves
 between these states, while SEQ_DWELL_PLL and SEQ_DWELL_SC are held within
 one visit of their state. The dwell of every state restarts when the state is
-entered.
+entered. A pilot check that completes with a positive sum on the integration
+that takes the channel to REACQ still sets the PILOT event, but REACQ clears
+the confirmation (PILOT_CONFIRMED reads 0), and a negative sum on that
+integration makes no half-cycle step.
 
 Going to REACQ stops the slot, increments the generation and clears pending
 shadows, as a STOP does, but the channel keeps its request and the Doppler it
