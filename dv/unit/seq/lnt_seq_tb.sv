@@ -998,6 +998,92 @@ module lnt_seq_tb;
     expect_event(c, EV_STATE, 1'b1, "late start");
   endtask
 
+  // Waits up to the given cycles and counts the cycles in which a handoff of
+  // channel c shows while it must not: an offer, a phase clear, a run or a
+  // state other than REACQ
+  task automatic hold_off(int c, int unsigned cycles, output int unsigned seen);
+    seen = 0;
+    for (int unsigned k = 0; k < cycles; k++) begin
+      @(posedge clk_core);
+      if (handoff.valid || phase_wr.valid || (run_q[c] != 0) ||
+          (chstat.state[c] != STATE_REACQ)) begin
+        seen++;
+      end
+    end
+  endtask
+
+  // A detection that waits for TRACK_EN when MANUAL is written is kept, and
+  // nothing starts until AUTO, after which it is handed off
+  task automatic case_manual_waiting(int c);
+    reg_data_t data;
+    int unsigned seen;
+    track_en <= 1'b0;
+    @(posedge clk_core);
+    command(c, CMD_ACQUIRE, 1'b0, "ACQUIRE with TRACK_EN 0");
+    take_request(c);
+    phase_writes.delete();
+    report(c, 1'b1, 2345, 32'h0001_4000, 48'd4_950_000);
+    repeat (20) @(posedge clk_core);
+    expect_state(c, STATE_REACQ, "while the detection waits for TRACK_EN");
+    command(c, CMD_MANUAL, 1'b0, "MANUAL while the detection waits");
+    clear_events(c);
+    track_en <= 1'b1;
+    hold_off(c, 3000, seen);
+    check(seen == 0, $sformatf("channel %0d: a handoff starts in manual operation (%0d cycles)", c,
+                               seen));
+    check(offers.size() == 0 && phase_writes.size() == 0,
+          "no offer and no phase clear in manual operation");
+    read_state(c, data);
+    check(data[3:0] == 4'(STATE_REACQ) && data[11] && !data[10], $sformatf(
+          "channel %0d: SEQ_CH_STATE 0x%0h in manual operation, expected MANUAL in REACQ", c, data));
+    expect_event(c, EV_STATE, 1'b0, "waiting detection in manual operation");
+    check(!search.pending[c], "no request in manual operation");
+
+    // AUTO hands the kept detection off
+    command(c, CMD_AUTO, 1'b0, "AUTO");
+    expect_handoff(c, 2345, 32'h0001_4000, 48'd4_950_000, 0);
+    repeat (2) @(posedge clk_core);
+    expect_state(c, STATE_HANDOFF, "after the handoff that followed AUTO");
+    wait_running(c);
+    expect_state(c, STATE_PULL_IN, "after the handoff start that followed AUTO");
+    command(c, CMD_STOP, 1'b0, "STOP");
+    repeat (4) @(posedge clk_core);
+  endtask
+
+  // MANUAL written while the start is computed lets the handoff complete. The
+  // channel enters HANDOFF and runs, and waits there until AUTO.
+  task automatic case_manual_computing(int c);
+    reg_data_t data;
+    track_en <= 1'b0;
+    @(posedge clk_core);
+    command(c, CMD_ACQUIRE, 1'b0, "ACQUIRE with TRACK_EN 0");
+    take_request(c);
+    phase_writes.delete();
+    report(c, 1'b1, 3456, 32'hFFFE_8000, 48'd4_960_000);
+    repeat (20) @(posedge clk_core);
+    track_en <= 1'b1;
+    repeat (10) @(posedge clk_core);
+    command(c, CMD_MANUAL, 1'b0, "MANUAL while the start is computed");
+    read_state(c, data);
+    check(data[11], "MANUAL holds while the start is computed");
+    check(!handoff.valid && offers.size() == 0 && phase_writes.size() == 0,
+          "MANUAL lands before the phase clears and the offer");
+    expect_handoff(c, 3456, 32'hFFFE_8000, 48'd4_960_000, 0);
+    repeat (2) @(posedge clk_core);
+    expect_state(c, STATE_HANDOFF, "after a handoff completed in manual operation");
+    wait_running(c);
+    repeat (20) @(posedge clk_core);
+    expect_state(c, STATE_HANDOFF, "running in manual operation");
+    read_state(c, data);
+    check(data[11] && data[3:0] == 4'(STATE_HANDOFF), $sformatf(
+          "channel %0d: SEQ_CH_STATE 0x%0h, expected MANUAL in HANDOFF", c, data));
+    command(c, CMD_AUTO, 1'b0, "AUTO");
+    repeat (2) @(posedge clk_core);
+    expect_state(c, STATE_PULL_IN, "after AUTO on a running channel");
+    command(c, CMD_STOP, 1'b0, "STOP");
+    repeat (4) @(posedge clk_core);
+  endtask
+
   // Random windows against the reference until one passes
   task automatic case_ambiguity_random(int c);
     loop_req_t req;
@@ -1042,6 +1128,7 @@ module lnt_seq_tb;
     channel_mode[3] = MODE_B1I_LEGACY;
     channel_mode[6] = MODE_JOINT;
     channel_mode[10] = MODE_JOINT;
+    channel_mode[12] = MODE_B1I_LEGACY;
     discriminators.valid = 1'b0;
     discriminators.disc = '0;
 
@@ -1060,6 +1147,8 @@ module lnt_seq_tb;
     case_ambiguity_random(6);
     case_subcarrier_losses(10);
     case_host_stop_pending(11);
+    case_manual_waiting(12);
+    case_manual_computing(13);
 
     repeat (20) @(posedge clk_core);
     check(phase_writes.size() == 0, "phase writes outside a handoff");
