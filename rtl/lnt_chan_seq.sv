@@ -83,6 +83,7 @@ module lnt_chan_seq
 
   logic detect;
   logic [NUM_CHANNELS-1:0] handing;
+  logic [NUM_CHANNELS-1:0] manual;
   logic hand_done;
   logic [CHAN_W-1:0] hand_channel;
   logic hand_refused;
@@ -256,6 +257,12 @@ module lnt_chan_seq
   );
 
   // Handoff starts
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      manual[c] = status[c].manual;
+    end
+  end
+
   lnt_chan_seq_launch u_launch (
       .clk          (clk_core),
       .rst_n        (rst_core_n),
@@ -266,6 +273,7 @@ module lnt_chan_seq
       .detect       (detect),
       .res          (search.res),
       .handing      (handing),
+      .manual       (manual),
       .hand_done    (hand_done),
       .hand_channel (hand_channel),
       .hand_refused (hand_refused),

@@ -3,6 +3,8 @@
 // We then take the waiting channels in round-robin order, one at a time: compute
 // the start context, clear both phase registers and offer the start to the NCO.
 // A channel whose detection is withdrawn meanwhile is dropped before the offer.
+// A channel in manual operation keeps its detection but is not picked, while
+// a launch already begun for it runs on to its offer.
 module lnt_chan_seq_launch
   import lnt_pkg::*;
 (
@@ -18,6 +20,7 @@ module lnt_chan_seq_launch
     input logic                    detect,
     input acq_res_t                res,
     input logic [NUM_CHANNELS-1:0] handing,
+    input logic [NUM_CHANNELS-1:0] manual,
 
     // Outcome of an offered start
     output logic              hand_done,
@@ -59,6 +62,7 @@ module lnt_chan_seq_launch
   handoff_t start_q;
 
   logic [NUM_CHANNELS-1:0] above_last;
+  logic [NUM_CHANNELS-1:0] eligible;
   logic [NUM_CHANNELS-1:0] candidates;
   logic any_waiting;
   logic [CHAN_W-1:0] pick;
@@ -80,8 +84,11 @@ module lnt_chan_seq_launch
     end
   end
 
-  assign candidates = ((handing & above_last) != '0) ? (handing & above_last) : handing;
-  assign any_waiting = handing != '0;
+  // Manual operation only holds back the pick. The still_waiting check below
+  // reads handing alone, so MANUAL never aborts a launch that has begun.
+  assign eligible = handing & ~manual;
+  assign candidates = ((eligible & above_last) != '0) ? (eligible & above_last) : eligible;
+  assign any_waiting = eligible != '0;
 
   always_comb begin
     pick = '0;
