@@ -40,6 +40,8 @@ bind lnt_chan_seq lnt_chan_seq_chk u_chan_seq_chk (
     .res_valid           (search.res_valid),
     .res                 (search.res),
     .handing             (handing),
+    .launch_picking      (u_launch.picking),
+    .launch_pick         (u_launch.pick),
     .handoff_valid       (handoff.valid),
     .handoff_ready       (handoff.ready),
     .handoff_start       (handoff.start)

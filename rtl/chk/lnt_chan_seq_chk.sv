@@ -55,6 +55,8 @@ module lnt_chan_seq_chk
     input logic                        res_valid,
     input acq_res_t                    res,
     input logic     [NUM_CHANNELS-1:0] handing,
+    input logic                        launch_picking,
+    input logic     [      CHAN_W-1:0] launch_pick,
     input logic                        handoff_valid,
     input logic                        handoff_ready,
     input handoff_t                    handoff_start
@@ -286,6 +288,11 @@ module lnt_chan_seq_chk
 
     a_manual_no_request :
     assert property (status[c].manual |-> !search_pending[c]);
+
+    // A waiting detection is kept in manual operation, and no launch begins
+    a_manual_no_launch :
+    assert property (launch_picking && (launch_pick == CHAN_W'(c)) |-> !status[c].manual &&
+        handing[c]);
 
     a_confirmed_b1c :
     assert property (pilot_confirmed[c] |-> mode_has_b1c(mode[c]));
