@@ -291,8 +291,8 @@ module lnt_chan_seq_chk
 
     // A waiting detection is kept in manual operation, and no launch begins
     a_manual_no_launch :
-    assert property (launch_picking && (launch_pick == CHAN_W'(c)) |-> !status[c].manual &&
-        handing[c]);
+    assert property (launch_picking && (launch_pick == CHAN_W'(unsigned'(c))) |->
+        !status[c].manual && handing[c]);
 
     a_confirmed_b1c :
     assert property (pilot_confirmed[c] |-> mode_has_b1c(mode[c]));
