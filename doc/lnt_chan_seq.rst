@@ -283,6 +283,11 @@ TRACK_EN drops meanwhile, the control withdraws the detection, as it
 withdraws every request then, and the launch unit drops it. The offer is held
 until lnt_nco takes it.
 
+A channel in manual operation is not picked. Its detection stays in the RAM
+with the channel in REACQ and is handed off once AUTO is written, while a
+launch that was already picked before MANUAL runs on to its offer, and the
+channel then waits in HANDOFF until AUTO.
+
 A command or a host start withdraws a waiting detection. Before the offer, the
 launch unit drops it. Once the start is offered it can no longer be taken
 back, so when the NCO takes a start whose channel is now IDLE or REACQ, the
@@ -429,8 +434,9 @@ checks, ambiguity windows that pass and fail (one fails only because of its
 weights), a random run of windows, the retry limits, the ACQUIRE refusals,
 cancels on STOP, ACQUIRE, MANUAL, a start, the NCO's host stop and clearing
 TRACK_EN, the wait for TRACK_EN, a refused start, a start withdrawn during its
-offer, and the absence of a loop request for each record that stops its
-channel.
+offer, a waiting detection kept through manual operation and one whose launch
+completes after MANUAL, and the absence of a loop request for each record
+that stops its channel.
 
 
 Limitations
