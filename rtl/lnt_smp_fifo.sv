@@ -30,11 +30,15 @@ module lnt_smp_fifo #(
   localparam int unsigned ADDR_W = $clog2(DEPTH);
   localparam int unsigned PTR_W = ADDR_W + 1;
 
-  // The pointers take one flop more than the link state, so a pointer that a
-  // reset moves out of Gray order reaches the far side no earlier than the
-  // state change that stops its use.
+  // A sample reset moves the write pointer out of Gray order on the same edge
+  // as the link state. The pointer takes two flops more than the state, so it
+  // reaches the core no earlier than the state change that stops its use while
+  // the state arrives less than two core periods after the pointer. The read
+  // pointer needs no margin, because the words written while it is wrong are
+  // flushed.
   localparam int unsigned STATE_STAGES = 2;
-  localparam int unsigned POINTER_STAGES = 3;
+  localparam int unsigned WRITE_POINTER_STAGES = STATE_STAGES + 2;
+  localparam int unsigned READ_POINTER_STAGES = 3;
 
   if (DEPTH < 4 || (DEPTH & (DEPTH - 1)) != 0) begin : g_depth_check
     $error("lnt_smp_fifo needs a power-of-two depth of at least four");
@@ -114,7 +118,7 @@ module lnt_smp_fifo #(
   // Read pointer, held clear until the sample side runs
   lnt_sync #(
       .WIDTH (PTR_W),
-      .STAGES(POINTER_STAGES)
+      .STAGES(READ_POINTER_STAGES)
   ) u_rptr_sync (
       .clk  (clk_smp),
       .rst_n(rst_smp_n && (smp_state_q == SMP_RUN)),
@@ -167,7 +171,7 @@ module lnt_smp_fifo #(
 
   lnt_sync #(
       .WIDTH (PTR_W),
-      .STAGES(POINTER_STAGES)
+      .STAGES(WRITE_POINTER_STAGES)
   ) u_wptr_sync (
       .clk  (clk_core),
       .rst_n(rst_core_n && (core_state_q != CORE_FLUSH)),

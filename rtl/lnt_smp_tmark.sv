@@ -23,11 +23,12 @@ module lnt_smp_tmark
     output logic               marked
 );
 
-  // The toggle takes one flop more than the link state, so that the toggle
-  // cleared by a sample reset is masked by the link state that arrives with or
-  // before it.
+  // A sample reset clears the toggle on the same edge as the link state. The
+  // toggle takes two flops more than the state, as the write pointer of
+  // lnt_smp_fifo does, so the link state that masks it arrives with or before
+  // it.
   localparam int unsigned STATE_STAGES = 2;
-  localparam int unsigned TOGGLE_STAGES = 3;
+  localparam int unsigned TOGGLE_STAGES = STATE_STAGES + 2;
 
   typedef enum logic [1:0] {
     ARM_IDLE,
