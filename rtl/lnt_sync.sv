@@ -15,8 +15,9 @@ module lnt_sync #(
   end
 
   // Every bit is synchronized on its own, so a bus must be Gray coded or held
-  // stable by a handshake while it crosses. The chain is the place where the
-  // library synchronizer cell is put in at synthesis.
+  // stable by a handshake while it crosses. Synthesis builds the chain from
+  // ordinary library flops like any other register, since the library has no
+  // synchronizer cell. The SDC bounds the paths into the first flop.
   logic [WIDTH-1:0] chain_q[STAGES];
 
   always_ff @(posedge clk) begin
