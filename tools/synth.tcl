@@ -99,6 +99,17 @@ foreach clock $clocks {
 report_checks -from [all_inputs] -path_count 10 -format end > $out/inputs_end.txt
 report_checks -to [all_outputs] -path_count 10 -format end > $out/outputs_end.txt
 
+# Paths between clocks, every endpoint with its worst path, for the crossing
+# groups of the summary
+foreach from $clocks {
+    foreach to $clocks {
+        if {$from ne $to} {
+            report_checks -from [get_clocks $from] -to [get_clocks $to] -path_count 100000 \
+                > $out/crossing_${from}_${to}.txt
+        }
+    }
+}
+
 # Watched start points
 # A pattern that matches no pin is written with a count of 0 and gets no
 # report, and the summary fails on it.

@@ -8,8 +8,22 @@ import re
 import sys
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "syn"))
+import crossings  # noqa: E402
+
 ENDPOINT = re.compile(r"Endpoint (\S+), slack (\S+), from (\S+)$")
 MEMORY = re.compile(r"(\S+) (\S+): (\d+) x (\d+) = (\d+) bits, .*$")
+
+# Lines of a full path report of report_checks
+PATH_END = re.compile(r"Endpoint (\S+), slack (\S+)$")
+PATH_START = re.compile(r"Startpoint (\S+), (rising|falling) edge of (\S+)$")
+PATH_HEADER = re.compile(r"\s*delay\s+time\s+fanout\s+load\s+slew\s+pins \(cell\) net$")
+PATH_STEP = re.compile(r"\s*-?[\d.]+\s+-?[\d.]+\s+[v^]\s+\d+\s+-?[\d.]+\s+-?[\d.]+\s+\S+.*$")
+PATH_ARRIVAL = re.compile(r"\s*(-?[\d.]+)\s+arrival at (\S+) \(.*\)$")
+PATH_REQUIRED = re.compile(r"\s*(-?[\d.]+)\s+required$")
+PATH_SLACK = re.compile(r"\s*(-?[\d.]+)\s+slack \((met|violated)\)$")
+NO_PATH = "no path is found"
+CROSSING_PATH_LIMIT = 100000
 
 
 class ReportError(Exception):
@@ -103,6 +117,63 @@ def watched(folder):
     return lines
 
 
+def read_crossings(path, launch, capture):
+    """Worst path to each endpoint of a full report between two clocks.
+
+    Times count from the launching edge with ideal clocks, so the arrival at
+    the endpoint is the delay of the path.
+    """
+    lines = body(read_lines(path))
+    if lines == [NO_PATH]:
+        return []
+    paths = []
+    current = None
+    for line in lines:
+        if match := PATH_END.match(line):
+            if current is not None:
+                raise ReportError(f"{path.name}: path to {current['end']} has no slack line")
+            current = {"end": match.group(1), "slack": float(match.group(2))}
+        elif current is None:
+            raise ReportError(f"{path.name}: unparsed line: {line}")
+        elif match := PATH_START.match(line):
+            if match.group(3) != launch:
+                raise ReportError(f"{path.name}: path launched by {match.group(3)}")
+            current["start"] = match.group(1)
+        elif PATH_HEADER.match(line) or PATH_STEP.match(line):
+            continue
+        elif match := PATH_ARRIVAL.match(line):
+            if match.group(2) != current["end"]:
+                raise ReportError(f"{path.name}: arrival at {match.group(2)} under {current['end']}")
+            current["delay"] = float(match.group(1))
+        elif PATH_REQUIRED.match(line):
+            continue
+        elif match := PATH_SLACK.match(line):
+            if "start" not in current or "delay" not in current:
+                raise ReportError(f"{path.name}: path to {current['end']} is incomplete")
+            paths.append((launch, capture, current["start"], current["end"], current["delay"],
+                          current["slack"]))
+            current = None
+        else:
+            raise ReportError(f"{path.name}: unparsed line: {line}")
+    if current is not None:
+        raise ReportError(f"{path.name}: path to {current['end']} has no slack line")
+    if len(paths) >= CROSSING_PATH_LIMIT:
+        raise ReportError(f"{path.name}: {len(paths)} paths, the report may be cut off")
+    return paths
+
+
+def crossing_check(folder, clocks):
+    """Crossing groups of syn/crossings.py, with the faults found."""
+    paths = []
+    reported = set()
+    for launch, capture in crossings.directions(clocks):
+        path = folder / f"crossing_{launch}_{capture}.txt"
+        if path.is_file():
+            paths += read_crossings(path, launch, capture)
+            reported.add((launch, capture))
+    return crossings.check(paths, reported, clocks)
+
+
 def path_groups(endpoints):
     """Paths grouped by start and end register, worst first."""
     groups = collections.OrderedDict()
@@ -186,7 +257,15 @@ def summarize(folder, exit_code, top, flop_limit, group_count, margin):
                  if index < group_count or item[1][0] < margin]
         for (start, end), (slack, count, failing) in shown:
             lines.append(f"  {slack:9.1f} {failing:5d}/{count:<5d} {start} -> {end}")
-    return lines
+
+    # Clock crossings against their bound
+    faults = []
+    if crossings.directions(figures["clocks"]):
+        crossing_lines, faults = crossing_check(folder, figures["clocks"])
+        lines += crossing_lines
+    for fault in faults:
+        lines.append(f"FAIL  synth: {fault}")
+    return lines, faults
 
 
 def main():
@@ -199,13 +278,14 @@ def main():
     parser.add_argument("--margin", type=float, required=True)
     args = parser.parse_args()
     try:
-        lines = summarize(args.folder, args.exit_code, args.top, args.flop_limit, args.groups, args.margin)
+        lines, faults = summarize(args.folder, args.exit_code, args.top, args.flop_limit, args.groups,
+                                  args.margin)
     except (ReportError, ValueError, KeyError, json.JSONDecodeError) as error:
         print(f"FAIL  synth: {error}")
         return 1
     (args.folder / "summary.txt").write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
-    return 0
+    return 1 if faults else 0
 
 
 if __name__ == "__main__":
