@@ -686,6 +686,26 @@ those whose row says make test-long.
        pending, clearing CTRL.TRACK_EN returns every channel to IDLE with no
        request, empties the queue, and no request comes back once TRACK_EN
        and ACQ_EN are set again
+   * - nco_snapshot_channels
+     - Channels 0, 9 and 17 (one per engine, in modes 5, 1 and 3) started by
+       the host in manual operation from random staged contexts that cross an
+       epoch edge, so the context after every sample follows from the model.
+       The sample of each snapshot is found from its NCO_B1C_PHASE, and the
+       nine other live registers must hold the model's context of that
+       sample: a snapshot read alone, snapshots of two or three channels
+       taken before their values are read in several interleavings, one
+       channel's snapshot taken halfway through another's reads, and a
+       second NCO_B1C_PHASE read of a channel, which must take a later
+       sample. Runs in both simulators
+   * - manual_waiting_handoff
+     - A mode 1 channel is sent ACQUIRE with TRACK_EN 0, ACQ_EN 1 and a B1I
+       signal in the middle of three bins. Once the search and its
+       confirmation have detected and the detection waits in REACQ, MANUAL
+       is given and TRACK_EN set. For 8,192 samples, twice the lead of a
+       handoff start, SEQ_CH_STATE stays REACQ with MANUAL, no STATE event is
+       set, NCO_STATUS.RUN reads 0 and DUMP_NH_PHASE keeps VALID. AUTO then
+       hands the detection off: the channel enters HANDOFF or PULL_IN with
+       RUN 2, the STATE event and VALID cleared
    * - host_wait
      - All 24 channels on one context restarted at once while the host makes
        about 18,600 code-SRAM accesses: every access within the 64-cycle
