@@ -2,8 +2,11 @@
 // flops here and in the shadow unit. The request is registered once before the
 // slave cell decodes it, so the earliest answer comes two cycles after the
 // request. A GO hands a copy of the channel's staging registers to the start
-// checks and is held until they are done, and a read of NCO_B1C_PHASE
-// snapshots the live entry through a free read cycle.
+// checks and is held until they are done. A read of NCO_B1C_PHASE snapshots
+// the live entry through a free read cycle into the staging register, which
+// answers that channel's live reads and is copied, five 64-bit rows over the
+// following cycles, into the channel's own rows of the snapshot RAM. Live
+// reads of any other channel with a snapshot are answered from its rows.
 module lnt_nco_regs
   import lnt_pkg::*;
   import lnt_nco_pkg::*;
@@ -68,23 +71,26 @@ module lnt_nco_regs
   localparam int unsigned STATUS_PENDING_LSB = 4;
   localparam int unsigned STATUS_GEN_LSB = 16;
 
-  typedef enum logic [1:0] {
-    REGS_IDLE = 2'd0,
-    REGS_GO   = 2'd1,
-    REGS_SNAP = 2'd2,
-    REGS_LIVE = 2'd3
+  // Snapshot RAM, two live registers a row in address order
+  localparam int unsigned LIVE_WORDS = 10;
+  localparam int unsigned LIVE_INDEX_W = $clog2(LIVE_WORDS);
+  localparam int unsigned WORDS_PER_ROW = 2;
+  localparam int unsigned ROWS_PER_CHANNEL = LIVE_WORDS / WORDS_PER_ROW;
+  localparam int unsigned ROW_W = $clog2(ROWS_PER_CHANNEL);
+  localparam int unsigned SNAP_DEPTH = NUM_CHANNELS * ROWS_PER_CHANNEL;
+  localparam int unsigned SNAP_ADDR_W = $clog2(SNAP_DEPTH);
+  localparam int unsigned SNAP_ROW_W = WORDS_PER_ROW * REG_DATA_W;
+
+  typedef enum logic [2:0] {
+    REGS_IDLE = 3'd0,
+    REGS_GO   = 3'd1,
+    REGS_SNAP = 3'd2,
+    REGS_LIVE = 3'd3,
+    REGS_RAM  = 3'd4
   } regs_e;
 
-  // Live values of one channel, as taken by a snapshot
-  typedef struct packed {
-    logic [CHAN_W-1:0] channel;
-    carrier_t b1c;
-    carrier_t b1i;
-    logic [FRAC_W-1:0] code_frac;
-    logic [TICK_W-1:0] code_tick;
-    logic [FREQ_W-1:0] code_freq;
-    logic [EPOCH_W-1:0] epoch;
-  } snapshot_t;
+  // Live values of one channel, as taken by a snapshot, indexed by offset
+  typedef reg_data_t [LIVE_WORDS-1:0] snapshot_t;
 
   regs_e state_q;
   logic stage_valid_q;
@@ -96,14 +102,19 @@ module lnt_nco_regs
   reg_addr_t reg_offset;
 
   staging_t [NUM_CHANNELS-1:0] staging_q;
-  logic snap_valid_q;
+  logic [NUM_CHANNELS-1:0] snap_valid_q;
+  logic [CHAN_W-1:0] snap_channel_q;
   snapshot_t snap_q;
+  logic row_busy_q;
+  logic [ROW_W-1:0] row_q;
+  logic [SNAP_ADDR_W-1:0] row_addr_q;
 
   run_e run_sel;
   logic [GEN_W-1:0] gen_sel;
   logic late_sel;
   logic slewing_sel;
   fields_t pending_sel;
+  logic snap_valid_sel;
   logic rd_grant_sel;
   snapshot_t rd_snap_sel;
   logic [ENGINE_W-1:0] lane;
@@ -128,7 +139,12 @@ module lnt_nco_regs
   logic channel_running;
   logic slew_refused;
   logic [FREQ_W-1:0] slew_magnitude;
-  logic snap_hit;
+  logic is_snap_read;
+  logic staged_hit;
+  logic ram_hit;
+  logic snap_load;
+  logic [LIVE_INDEX_W-1:0] live_index;
+  logic [SNAP_ADDR_W-1:0] channel_base;
   reg_data_t read_value;
   reg_data_t status;
   reg_data_t live_value;
@@ -136,10 +152,20 @@ module lnt_nco_regs
   logic [1:0] run_code;
   logic go_take;
   logic snap_take;
+  logic ram_take;
   logic hold;
   logic held_done;
   logic held_error;
   reg_data_t held_data;
+
+  // Snapshot RAM ports
+  logic ram_wr_enable;
+  logic [SNAP_ADDR_W-1:0] ram_wr_addr;
+  logic [SNAP_ROW_W-1:0] ram_wr_data;
+  logic ram_rd_enable;
+  logic [SNAP_ADDR_W-1:0] ram_rd_addr;
+  logic [SNAP_ROW_W-1:0] ram_rd_data;
+  reg_data_t ram_value;
 
   // Window signals from the slave cell
   logic access;
@@ -217,6 +243,7 @@ module lnt_nco_regs
     late_sel = 1'b0;
     slewing_sel = 1'b0;
     pending_sel = '0;
+    snap_valid_sel = 1'b0;
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
       if (channel == CHAN_W'(c)) begin
         staging = staging_q[c];
@@ -226,6 +253,7 @@ module lnt_nco_regs
         late_sel = start_late[c];
         slewing_sel = slewing[c];
         pending_sel = pending_fields[c];
+        snap_valid_sel = snap_valid_q[c];
       end
     end
   end
@@ -236,15 +264,16 @@ module lnt_nco_regs
     for (int unsigned e = 0; e < NUM_ENGINES; e++) begin
       if (lane == ENGINE_W'(e)) begin
         rd_grant_sel = ctx_rd_grant[e];
-        rd_snap_sel = '{
-            channel: channel,
-            b1c: ctx_rd_data[e].b1c,
-            b1i: ctx_rd_data[e].b1i,
-            code_frac: ctx_rd_data[e].frac,
-            code_tick: ctx_rd_data[e].tick,
-            code_freq: ctx_rd_data[e].code_freq,
-            epoch: ctx_rd_data[e].epoch
-        };
+        rd_snap_sel[0] = ctx_rd_data[e].b1c.phase;
+        rd_snap_sel[1] = ctx_rd_data[e].b1c.cycles;
+        rd_snap_sel[2] = ctx_rd_data[e].b1c.freq;
+        rd_snap_sel[3] = ctx_rd_data[e].b1i.phase;
+        rd_snap_sel[4] = ctx_rd_data[e].b1i.cycles;
+        rd_snap_sel[5] = ctx_rd_data[e].b1i.freq;
+        rd_snap_sel[6] = ctx_rd_data[e].frac;
+        rd_snap_sel[7] = REG_DATA_W'(ctx_rd_data[e].tick);
+        rd_snap_sel[8] = ctx_rd_data[e].code_freq;
+        rd_snap_sel[9] = REG_DATA_W'(ctx_rd_data[e].epoch);
       end
     end
   end
@@ -275,7 +304,12 @@ module lnt_nco_regs
   assign channel_running = run_sel == RUN_RUNNING;
   assign slew_magnitude = wdata_q[FREQ_W-1] ? (~wdata_q + 1'b1) : wdata_q;
   assign slew_refused = (reg_offset == NCO_SHD_SLEW_RATE) && (slew_magnitude > (f_tick >> 1));
-  assign snap_hit = snap_valid_q && (snap_q.channel == channel) && (reg_offset != NCO_B1C_PHASE);
+
+  // The staging register answers reads of the channel it holds, and the RAM
+  // those of every other channel with a snapshot
+  assign is_snap_read = reg_offset == NCO_B1C_PHASE;
+  assign staged_hit = snap_valid_sel && (snap_channel_q == channel) && !is_snap_read;
+  assign ram_hit = snap_valid_sel && (snap_channel_q != channel) && !is_snap_read;
 
   // Refused values, where a START must set exactly one of GO and STOP
   assign refused = slew_refused || (is_start && (go_bit == stop_bit)) ||
@@ -321,46 +355,53 @@ module lnt_nco_regs
     endcase
   end
 
-  // Live values from the snapshot
+  // Live values from the staging register
+  assign live_index = LIVE_INDEX_W'((reg_offset - NCO_B1C_PHASE) >> 2);
+
   always_comb begin
     live_value = '0;
-    case (reg_offset)
-      NCO_B1C_PHASE: live_value = snap_q.b1c.phase;
-      NCO_B1C_CYCLES: live_value = snap_q.b1c.cycles;
-      NCO_B1C_FREQ: live_value = snap_q.b1c.freq;
-      NCO_B1I_PHASE: live_value = snap_q.b1i.phase;
-      NCO_B1I_CYCLES: live_value = snap_q.b1i.cycles;
-      NCO_B1I_FREQ: live_value = snap_q.b1i.freq;
-      NCO_CODE_FRAC: live_value = snap_q.code_frac;
-      NCO_CODE_TICK: live_value = REG_DATA_W'(snap_q.code_tick);
-      NCO_CODE_FREQ: live_value = snap_q.code_freq;
-      NCO_EPOCH: live_value = REG_DATA_W'(snap_q.epoch);
-      default: live_value = '0;
-    endcase
+    for (int unsigned w = 0; w < LIVE_WORDS; w++) begin
+      if (live_index == LIVE_INDEX_W'(w)) begin
+        live_value = snap_q[w];
+      end
+    end
   end
+
+  assign ram_value = live_index[0] ? ram_rd_data[REG_DATA_W+:REG_DATA_W] :
+      ram_rd_data[REG_DATA_W-1:0];
 
   assign read_data = is_live ? live_value : read_value;
 
-  // A GO waits for the start checks, and a live read without a snapshot of
-  // its channel waits for the context read
+  // A GO waits for the start checks, a live read without a snapshot of its
+  // channel waits for the context read, and one from the RAM for its row
   assign go_take = write_ok && is_start && go_bit;
-  assign snap_take = access && !error && !write_q && is_live && !snap_hit;
-  assign hold = write_q ? (is_start && go_bit) : (is_live && !snap_hit);
+  assign snap_take = access && !error && !write_q && is_live && !staged_hit && !ram_hit;
+  assign ram_take = access && !error && !write_q && is_live && ram_hit;
+  assign hold = write_q ? (is_start && go_bit) : (is_live && !staged_hit);
 
-  assign held_done = ((state_q == REGS_GO) && go_done) || (state_q == REGS_LIVE);
+  assign held_done = ((state_q == REGS_GO) && go_done) || (state_q == REGS_LIVE) ||
+      (state_q == REGS_RAM);
   assign held_error = (state_q == REGS_GO) && go_refused;
-  assign held_data = (state_q == REGS_LIVE) ? live_value : '0;
+
+  always_comb begin
+    case (state_q)
+      REGS_LIVE: held_data = live_value;
+      REGS_RAM: held_data = ram_value;
+      default: held_data = '0;
+    endcase
+  end
 
   // Held accesses
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= REGS_IDLE;
-      snap_valid_q <= 1'b0;
     end else begin
       case (state_q)
         REGS_IDLE: begin
           if (go_take) begin
             state_q <= REGS_GO;
+          end else if (ram_take) begin
+            state_q <= REGS_RAM;
           end else if (snap_take) begin
             state_q <= REGS_SNAP;
           end
@@ -374,12 +415,15 @@ module lnt_nco_regs
 
         REGS_SNAP: begin
           if (rd_grant_sel) begin
-            snap_valid_q <= 1'b1;
             state_q <= REGS_LIVE;
           end
         end
 
         REGS_LIVE: begin
+          state_q <= REGS_IDLE;
+        end
+
+        REGS_RAM: begin
           state_q <= REGS_IDLE;
         end
 
@@ -417,14 +461,75 @@ module lnt_nco_regs
     end
   end
 
-  // Snapshot
+  // Snapshot into the staging register
+  assign snap_load = (state_q == REGS_SNAP) && rd_grant_sel;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      snap_valid_q <= '0;
+      snap_channel_q <= '0;
       snap_q <= '0;
-    end else if ((state_q == REGS_SNAP) && rd_grant_sel) begin
+    end else if (snap_load) begin
+      for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+        if (channel == CHAN_W'(c)) begin
+          snap_valid_q[c] <= 1'b1;
+        end
+      end
+      snap_channel_q <= channel;
       snap_q <= rd_snap_sel;
     end
   end
+
+  // Row copy of the staging register, one row a cycle after the load
+  assign channel_base = SNAP_ADDR_W'(channel * ROWS_PER_CHANNEL);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_busy_q <= 1'b0;
+      row_q <= '0;
+      row_addr_q <= '0;
+    end else if (snap_load) begin
+      row_busy_q <= 1'b1;
+      row_q <= '0;
+      row_addr_q <= channel_base;
+    end else if (row_busy_q) begin
+      row_busy_q <= row_q != ROW_W'(ROWS_PER_CHANNEL - 1);
+      row_q <= row_q + 1'b1;
+      row_addr_q <= row_addr_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    ram_wr_data = '0;
+    for (int unsigned r = 0; r < ROWS_PER_CHANNEL; r++) begin
+      if (row_q == ROW_W'(r)) begin
+        ram_wr_data = {snap_q[WORDS_PER_ROW*r+1], snap_q[WORDS_PER_ROW*r]};
+      end
+    end
+  end
+
+  assign ram_wr_enable = row_busy_q;
+  assign ram_wr_addr = row_addr_q;
+
+  // A channel's rows are read only while the staging register holds another
+  // channel, and the next load waits for the copy, so no read meets a write
+  // of its own rows
+  assign ram_rd_enable = ram_take;
+  assign ram_rd_addr = channel_base + SNAP_ADDR_W'(live_index >> 1);
+
+  lnt_ram_1r1w #(
+      .DEPTH(SNAP_DEPTH),
+      .WIDTH(SNAP_ROW_W)
+  ) u_snap_ram (
+      .wr_clk(clk),
+      .wr_enable(ram_wr_enable),
+      .wr_addr(ram_wr_addr),
+      .wr_data(ram_wr_data),
+      .rd_clk(clk),
+      .rd_enable(ram_rd_enable),
+      .rd_addr(ram_rd_addr),
+      .rd_data(ram_rd_data)
+  );
 
   // Commands
   assign stop_valid = write_ok && is_start && stop_bit;
@@ -456,10 +561,10 @@ module lnt_nco_regs
   assign commit_channel = channel;
   assign commit_fields  = fields;
 
-  // Snapshot read
+  // Context read, not before the last row copy is done
   always_comb begin
     ctx_rd_en = '0;
-    if (state_q == REGS_SNAP) begin
+    if ((state_q == REGS_SNAP) && !row_busy_q) begin
       ctx_rd_en[lane] = 1'b1;
     end
   end

@@ -39,10 +39,17 @@ module lnt_ram_1r1w_macro #(
     assign rd_word = rd_addr[MACRO_ADDR_W-1:0];
     assign rd_row  = rd_addr[ADDR_W-1:MACRO_ADDR_W];
   end else begin : g_one_row
-    assign wr_word = MACRO_ADDR_W'(wr_addr);
-    assign wr_row  = '0;
-    assign rd_word = MACRO_ADDR_W'(rd_addr);
-    assign rd_row  = '0;
+    // Zero-filled rather than cast, which would be a no-op at a depth of 65
+    // to 128 words
+    always_comb begin
+      wr_word = '0;
+      wr_word[ADDR_W-1:0] = wr_addr;
+      rd_word = '0;
+      rd_word[ADDR_W-1:0] = rd_addr;
+    end
+
+    assign wr_row = '0;
+    assign rd_row = '0;
   end
 
   logic [TILE_W-1:0] wr_tile;

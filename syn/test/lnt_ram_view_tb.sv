@@ -83,6 +83,15 @@ module lnt_ram_view_tb;
       .compares(compares)
   );
 
+  lnt_ram_view_1r1w #(
+      .DEPTH(120),
+      .WIDTH(64)
+  ) u_nco_snap (
+      .clk(clk),
+      .errors(errors),
+      .compares(compares)
+  );
+
   initial begin
     repeat (OPERATIONS) @(posedge clk);
     @(negedge clk);
