@@ -102,3 +102,34 @@ bind lnt_nco_lane lnt_nco_lane_chk u_lane_chk (
     .slot_valid(slot_valid),
     .slot_record(slot_record)
 );
+
+bind lnt_nco_regs lnt_nco_regs_chk #(
+    .LIVE_WORDS(LIVE_WORDS),
+    .ROWS_PER_CHANNEL(ROWS_PER_CHANNEL),
+    .SNAP_ADDR_W(SNAP_ADDR_W),
+    .SNAP_ROW_W(SNAP_ROW_W)
+) u_regs_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .write_q(write_q),
+    .channel(channel),
+    .reg_offset(reg_offset),
+    .is_live(is_live),
+    .staged_hit(staged_hit),
+    .ram_take(ram_take),
+    .snap_take(snap_take),
+    .rsp_valid(rsp_valid),
+    .rsp_error(rsp_error),
+    .rsp_rdata(rsp_rdata),
+    .snap_load(snap_load),
+    .rd_snap_sel(rd_snap_sel),
+    .snap_valid(snap_valid_q),
+    .snap_channel(snap_channel_q),
+    .row_busy(row_busy_q),
+    .ctx_rd_en(ctx_rd_en),
+    .ram_wr_enable(ram_wr_enable),
+    .ram_wr_addr(ram_wr_addr),
+    .ram_wr_data(ram_wr_data),
+    .ram_rd_enable(ram_rd_enable),
+    .ram_rd_addr(ram_rd_addr)
+);

@@ -6,6 +6,7 @@ rtl/chk/lnt_fifo_chk.sv
 rtl/chk/lnt_smp_in_chk.sv
 rtl/chk/lnt_nco_chk.sv
 rtl/chk/lnt_nco_lane_chk.sv
+rtl/chk/lnt_nco_regs_chk.sv
 rtl/chk/lnt_code_mem_chk.sv
 rtl/chk/lnt_code_prefetch_chk.sv
 rtl/chk/lnt_corr_chk.sv
