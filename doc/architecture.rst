@@ -226,7 +226,8 @@ wiring. Units talk through SystemVerilog interfaces with modports.
        hold, magnitude histogram for firmware gain control, time mark
    * - lnt_nco
      - Slot scheduler, three NCO lanes (one per engine) with context and
-       shadow storage, channel start, epoch latch banks
+       shadow storage, channel start, epoch latch banks, snapshot RAM of the
+       live registers
    * - lnt_code_mem
      - 2 Mbit code SRAM with a code table (base and length per code),
        secondary-code SRAM, a 32-chip prefetch buffer per channel and code
@@ -382,6 +383,21 @@ read that would meet the write-back of its slot waits one cycle, and the host
 gets the data one cycle after the read. A slot read can only meet the start
 write of its own slot. The start advances the channel generation, so the slot
 is dropped in the first stage and the data is never used.
+
+A read of NCO_B1C_PHASE takes the ten live values of its channel from one
+such read into a staging register of the NCO register window. Over the next
+five cycles the window copies them into the channel's own words of the snapshot
+RAM (lnt_ram_1r1w, 120 words of 64 bits), where channel c has words 5c to
+5c + 4 and each word holds two registers in address order. For example,
+NCO_CODE_TICK of channel 9 is the upper half of word 48. A later read of the
+other live registers is answered from the staging register when it holds that
+channel, as fast as any other register, and otherwise from the channel's word,
+one cycle later because the RAM read is registered. A channel's words are only
+read while the staging register holds another channel, and the next context
+read waits for the copy to finish, so a read never meets the write of its own
+word. A flag per channel, cleared only by reset, records that the channel has a
+snapshot. A live read of a channel without one takes a snapshot first, as a
+read of NCO_B1C_PHASE does.
 
 The RAM has no reset. Each lane keeps a written flag per slot, which reset
 clears and the start write sets. A read of an unwritten slot, a collided read
@@ -862,6 +878,11 @@ Memories
      - 8 x 719 per lane, three lanes
      - flops, 8 x 360 and 8 x 359 per lane
      - 1R1W, slot pipeline and host
+   * - NCO live snapshots
+     - 120 x 64
+     - fakeregfile_128x64
+     - 1R1W, written after each NCO_B1C_PHASE read, read by the other live
+       registers
    * - NCO words of each integration
      - 16 x 247 per lane, three lanes
      - flops

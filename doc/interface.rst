@@ -1564,8 +1564,9 @@ commit, and the live registers show the running context. Offsets 0x30 to 0x3C,
      - ``[14:0]`` epoch count of the snapshot.
 
 The snapshot holds the context after the update of one sample of the channel.
-Which sample is not defined, but all ten values belong to the same one. The
-start and commit rules, with their refusals, are in `Channel start and stop`_
+Which sample is not defined, but all ten values belong to the same one. Each
+channel keeps its own snapshot until its next NCO_B1C_PHASE read. The start and
+commit rules, with their refusals, are in `Channel start and stop`_
 and `NCO updates`_.
 
 Memories
