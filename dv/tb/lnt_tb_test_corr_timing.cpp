@@ -548,6 +548,23 @@ LNT_TEST(restart, 4500000) {
   go(corr, stopped);
   corr.wait_for_index(again + 3 * kFastEpoch);
 
+  // Channel 0 keeps its snapshot across snapshots of channel 9
+  const unsigned kept = 0;
+  const unsigned other = 9;
+  uint32_t live[9];
+  corr.read(nco_reg(kept, LNT_NCO_B1C_PHASE));
+  corr.read(nco_reg(other, LNT_NCO_B1C_PHASE));
+  for (unsigned r = 0; r < 9; ++r) live[r] = corr.read(nco_reg(kept, LNT_NCO_B1C_CYCLES + 4 * r));
+  corr.read(nco_reg(other, LNT_NCO_B1C_PHASE));
+  corr.read(nco_reg(other, LNT_NCO_CODE_FRAC));
+  for (unsigned r = 0; r < 9; ++r) {
+    const uint32_t again_read = corr.read(nco_reg(kept, LNT_NCO_B1C_CYCLES + 4 * r));
+    if (again_read != live[r]) {
+      error("live register 0x%02x of channel %u changed from 0x%08x to 0x%08x without a snapshot",
+            unsigned(LNT_NCO_B1C_CYCLES + 4 * r), kept, live[r], again_read);
+    }
+  }
+
   wait_model(tb, corr);
   const uint64_t stale = corr.stale_drops();
   finish_corr(corr, stale, stale + 4 * (restarts + 1));
