@@ -45,8 +45,9 @@ GROUPS = (
 
 
 def pin_pattern(register):
-    """A pin of one bit of the register, in any instance, with any cell suffix."""
-    return re.compile(r"(.*\.)?" + register + r"(\[\d+\])?[^./\[\]]*/\w+$")
+    """One bit of the register, or a pin of it, in any instance and with any
+    suffix that synthesis gives its cell."""
+    return re.compile(r"(.*\.)?" + register + r"(\[\d+\])?[^./\[\]]*(/\w+)?$")
 
 
 def directions(clocks):

@@ -12,11 +12,14 @@ set_clock_uncertainty -hold 20 [get_clocks clk_core]
 set_clock_uncertainty -setup 250 [get_clocks clk_smp]
 set_clock_uncertainty -hold 20 [get_clocks clk_smp]
 
-# Sample FIFO crossings
+# Clock crossings of lnt_smp_in
 # The clocks are frequency-locked but have no known phase, so every path
-# between them goes through the Gray pointers, the flush handshake or the
-# FIFO words behind them. Each such path is held to one core period, which
-# keeps the skew between the bits of a pointer below one core clock.
+# between them goes through a synchronizer, a handshake or the FIFO words
+# behind the Gray pointers. Each such path is held to one core period. This
+# keeps the bits of a pointer within one core clock of each other, and keeps
+# the link state within the two core periods behind the write pointer and the
+# fired toggle that their two extra synchronizer flops allow. The synthesis
+# and layout summaries check every crossing group against this bound.
 set_max_delay $core_period -ignore_clock_latency -from [get_clocks clk_smp] -to [get_clocks clk_core]
 set_max_delay $core_period -ignore_clock_latency -from [get_clocks clk_core] -to [get_clocks clk_smp]
 set_false_path -hold -from [get_clocks clk_smp] -to [get_clocks clk_core]

@@ -4,8 +4,10 @@
 Each unit is given as NAME:CLOCK+CLOCK. A unit passes when every step ended
 with 0, every report is there and parsed, both corners give setup and hold
 slack for each clock and none is negative, every signal net is routed, the
-router left no DRC violation and the equivalence check passed. A missing
-report, corner or clock, or a line that is not understood, fails the unit.
+router left no DRC violation, the equivalence check passed and, in a unit with
+two clocks, every crossing group of syn/crossings.py is within its bound at
+the slow corner. A missing report, corner, clock or crossing group, or a line
+that is not understood, fails the unit.
 """
 
 import json
@@ -13,7 +15,11 @@ import re
 import sys
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+import crossings  # noqa: E402
+
 CORNERS = ("WC", "BC")
+CROSSING_CORNER = "WC"
 CHECKS = ("setup", "hold")
 PLATFORM = "asap7"
 VARIANT = "base"
@@ -30,6 +36,18 @@ SLACK = re.compile(r"slack (\S+) (\S+) (setup|hold) (\S+)$")
 NETS = re.compile(r"nets (\d+) unrouted (\d+)$")
 WIRING = re.compile(r"wiring_faults (\d+)$")
 RESULT = re.compile(r"(PASS|FAIL)  equivalence (\S+): (.*)$")
+CROSSINGS = re.compile(r"crossings (\S+) (\S+) (\S+)$")
+
+# Lines of a full path report of report_checks
+PATH_START = re.compile(r"Startpoint: (\S+)(?: \((rising|falling) edge-triggered flip-flop clocked by (\S+)\))?$")
+PATH_END = re.compile(r"Endpoint: (\S+)(?: \((rising|falling) edge-triggered flip-flop clocked by (\S+)\))?$")
+PATH_CLOCKED = re.compile(r"\s+\((rising|falling) edge-triggered flip-flop clocked by (\S+)\)$")
+PATH_ARRIVAL = re.compile(r"\s*(-?[\d.]+)\s+data arrival time$")
+PATH_MAX_DELAY = re.compile(r"\s*-?[\d.]+\s+-?[\d.]+\s+max_delay$")
+PATH_SLACK = re.compile(r"\s*(-?[\d.]+)\s+slack \((MET|VIOLATED)\)$")
+PATH_OTHER = re.compile(r"(Path Group: .*|Path Type: max|Corner: \S+|\s*Delay\s+Time\s+Description|-+"
+                        r"|\s*-?[\d.]+(\s+-?[\d.]+)?\s+\S.*)$")
+NO_PATHS = "No paths found."
 
 
 class ReportError(Exception):
@@ -69,6 +87,7 @@ def read_cells(folder):
 
 def read_unit_report(path, clocks):
     slacks = {}
+    directions = set()
     nets = unrouted = wiring = None
     for line in read_text(path).splitlines():
         if not line.strip():
@@ -82,6 +101,9 @@ def read_unit_report(path, clocks):
             nets, unrouted = int(match.group(1)), int(match.group(2))
         elif match := WIRING.match(line):
             wiring = int(match.group(1))
+        elif match := CROSSINGS.match(line):
+            if match.group(1) == CROSSING_CORNER:
+                directions.add((match.group(2), match.group(3)))
         else:
             raise ReportError(f"{path}: unparsed line: {line}")
     for corner in CORNERS:
@@ -91,7 +113,55 @@ def read_unit_report(path, clocks):
                     raise ReportError(f"{path}: no {check} slack of {clock} at {corner}")
     if nets is None or wiring is None:
         raise ReportError(f"{path}: no net count or wiring check")
-    return slacks, nets, unrouted, wiring
+    return slacks, directions, nets, unrouted, wiring
+
+
+def read_crossings(path, launch, capture):
+    """Worst path to each endpoint of a full report between two clocks.
+
+    With -ignore_clock_latency the data arrival time counts from the launching
+    clock pin, so it is the delay of the path.
+    """
+    lines = [line for line in read_text(path).splitlines() if line.strip()]
+    if lines == [NO_PATHS]:
+        return []
+    paths = []
+    current = None
+    for line in lines:
+        if match := PATH_START.match(line):
+            if current is not None:
+                raise ReportError(f"{path}: path from {current['start']} has no slack line")
+            current = {"start": match.group(1), "clocks": [match.group(3)] if match.group(3) else []}
+        elif current is None:
+            raise ReportError(f"{path}: unparsed line: {line}")
+        elif match := PATH_END.match(line):
+            current["end"] = match.group(1)
+            if match.group(3):
+                current["clocks"].append(match.group(3))
+        elif match := PATH_CLOCKED.match(line):
+            current["clocks"].append(match.group(2))
+        elif match := PATH_ARRIVAL.match(line):
+            current.setdefault("delay", float(match.group(1)))
+        elif PATH_MAX_DELAY.match(line):
+            current["max_delay"] = True
+        elif match := PATH_SLACK.match(line):
+            if "end" not in current or "delay" not in current:
+                raise ReportError(f"{path}: path from {current['start']} is incomplete")
+            if current["clocks"] != [launch, capture]:
+                raise ReportError(f"{path}: path from {current['start']} runs between "
+                                  f"{' and '.join(current['clocks'])}")
+            if not current.get("max_delay"):
+                raise ReportError(f"{path}: path from {current['start']} is not under a max delay")
+            paths.append((launch, capture, current["start"], current["end"], current["delay"],
+                          float(match.group(1))))
+            current = None
+        elif PATH_OTHER.match(line):
+            continue
+        else:
+            raise ReportError(f"{path}: unparsed line: {line}")
+    if current is not None:
+        raise ReportError(f"{path}: path from {current['start']} has no slack line")
+    return paths
 
 
 def count_drc(path):
@@ -127,7 +197,16 @@ def summarize(build, unit, clocks):
     drc = count_drc(reports / "5_route_drc.rpt")
     if drc != drc_metric:
         faults.append(f"DRC report holds {drc}, route metric {drc_metric}")
-    slacks, nets, unrouted, wiring = read_unit_report(reports / "6_unit.rpt", clocks)
+    slacks, directions, nets, unrouted, wiring = read_unit_report(reports / "6_unit.rpt", clocks)
+
+    # Clock crossings at the slow corner
+    crossing_lines = []
+    if crossings.directions(clocks):
+        paths = []
+        for launch, capture in directions:
+            paths += read_crossings(reports / f"6_crossing_{launch}_{capture}.rpt", launch, capture)
+        crossing_lines, crossing_faults = crossings.check(paths, directions, clocks)
+        faults += crossing_faults
 
     equivalence = read_text(folder / "equiv" / "result.txt").strip()
     match = RESULT.match(equivalence)
@@ -156,6 +235,7 @@ def summarize(build, unit, clocks):
     lines.append(f"  area {area:.1f} um2, utilization {100 * utilization:.1f}%, "
                  f"DRC violations {drc_metric}, signal nets {nets}, unrouted {unrouted}, "
                  f"wiring faults {wiring}")
+    lines += [f"  {line}" for line in crossing_lines]
     lines.append(f"  {equivalence}")
     return not faults, lines
 

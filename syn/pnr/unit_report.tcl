@@ -1,8 +1,9 @@
 # Figures of a routed unit for the layout summary, run after the final report
 #
 # One line a figure in REPORTS_DIR/6_unit.rpt: the worst setup and hold slack
-# of each clock at each corner (ps), and the routed state of the signal nets.
-# A clock with no timed path writes "none", which the summary refuses.
+# of each clock at each corner (ps), the directions between clocks whose paths
+# were reported and the routed state of the signal nets. A clock with no timed
+# path writes "none", which the summary refuses.
 
 set unit_report [open $::env(REPORTS_DIR)/6_unit.rpt w]
 
@@ -22,6 +23,27 @@ foreach corner $::env(CORNERS) {
             }
             puts $unit_report "slack $corner $clock_name $check $worst"
         }
+    }
+}
+
+# Paths between clocks at the slow corner
+# Every endpoint gets its worst path in a report of its own, which the summary
+# sorts into the crossing groups of syn/crossings.py. The line in the unit
+# report says that the direction was reported.
+set clock_names {}
+foreach clock [all_clocks] {
+    lappend clock_names [get_name $clock]
+}
+foreach launch $clock_names {
+    foreach capture $clock_names {
+        if {$launch eq $capture} {
+            continue
+        }
+        report_checks -path_delay max -corner $::env(CORNER) \
+            -from [get_clocks $launch] -to [get_clocks $capture] \
+            -group_path_count 100000 -endpoint_path_count 1 -format full -digits 3 \
+            > $::env(REPORTS_DIR)/6_crossing_${launch}_${capture}.rpt
+        puts $unit_report "crossings $::env(CORNER) $launch $capture"
     }
 }
 
