@@ -166,6 +166,78 @@ No port accepts a transfer while the logic behind it is in reset. The AXI4-Lite
 ready signals stay low during core reset, and the sample inputs are ignored
 during sample reset. An access in the first cycle after a reset ends must work.
 
+Clock crossings
+---------------
+
+Every signal that crosses between the clocks is in lnt_smp_in. Control
+signals pass through flop-chain synchronizers (lnt_sync). The FIFO words and
+the time-mark compare value cross without one, because the pointers and the
+arming handshake hold them stable while they are taken. The configuration
+registers (format, DC removal, blanking, histogram) are used on the core side
+only, and meas_epoch enters the sample domain through its own two flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 8 54
+
+   * - Signal
+     - Direction
+     - Flops
+     - Why it is safe
+   * - Link state, 2 bits
+     - sample to core
+     - 2
+     - Every change other than a reset moves one bit, and a change of either
+       bit stops delivery.
+   * - Write pointer, 5 bits Gray
+     - sample to core
+     - 4
+     - Moves one bit a write. A sample reset clears it on the same edge as the
+       link state, and the two extra flops let the core see the link stop
+       first.
+   * - Fired toggle
+     - sample to core
+     - 4
+     - Changes once a mark. Its clear at a sample reset reaches the core no
+       earlier than the link state that masks it.
+   * - Arm acknowledge, armed status
+     - sample to core
+     - 2
+     - Levels of the four-phase arming handshake and a status bit.
+   * - FIFO words, 18 bits
+     - sample to core
+     - none
+     - A word is read at least three core periods after it is written, when
+       the write pointer that announces it has passed four flops.
+   * - Flush request
+     - core to sample
+     - 2
+     - Level, held until the sample side answers through the link state.
+   * - Read pointer, 5 bits Gray
+     - core to sample
+     - 3
+     - Moves one bit a read. Its synchronizer is held clear until the sample
+       side runs, and the words written while a core reset has it wrong are
+       flushed.
+   * - Arm request
+     - core to sample
+     - 2
+     - Level of the arming handshake, dropped whenever the link stops.
+   * - Time-mark compare value, 48 bits
+     - core to sample
+     - none
+     - Loaded with the request and held until the next arm. The sample side
+       takes it two sample clocks after it first captures the request.
+
+The order of the link state against the write pointer and the fired toggle
+holds while the link state arrives less than two core periods after them, less
+the setup and hold window of the first flop and the clock skew within each
+domain. One period covers a state that lands a core cycle late and the other a
+first flop that goes metastable and resolves to the old value. Every crossing
+path is held to one core period (2,500 ps) by a max-delay constraint, which
+leaves about one period for the window and the skew, and the synthesis and
+layout summaries fail when a crossing group is over that bound.
+
 
 Units and interfaces
 ====================
