@@ -1405,8 +1405,10 @@ Runs
      - CI, now, for both proofs
    * - pnr
      - Synthesis, place and route at both corners, equivalence of each routed
-       netlist to its RTL, one top-level test on the synthesized netlist, and a
-       start from X that must leave every control output known after reset
+       netlist to its RTL, every clock-crossing group of lnt_smp_in within its
+       delay bound after synthesis and after route, one top-level test on the
+       synthesized netlist, and a start from X that must leave every control
+       output known after reset
      - Release
 
 
