@@ -28,14 +28,14 @@ Every unit of the plan is built and runs at the top level.
 
 | part | state |
 |---|---|
-| `lnt_smp_in` | built and tested at the top level: async FIFO with the reset flush handshake, 2 to 8-bit two's-complement and sign-magnitude conversion, DC-offset removal, pulse blanking with hold, magnitude histogram, sample index, measurement-epoch flag, time mark |
+| `lnt_smp_in` | built and tested at the top level: async FIFO with the reset flush handshake, 2 to 8-bit two's-complement and sign-magnitude conversion, DC-offset removal, pulse blanking with hold, magnitude histogram, sample index, measurement-epoch flag, time mark. The write pointer and the time-mark toggle cross to the core two flops behind the link state, so a sample reset stops delivery before its cleared pointer or toggle is seen |
 | `lnt_regs` | built and tested at the top level: AXI4-Lite slave with a response register per channel (a read runs while a code-SRAM write waits for the port, whose end the code memory signals), register bus to the unit windows, global registers, every interrupt source, loss counters, per-channel configuration with the refused values of the specification. Every unit window answers through one register-slave cell (`lnt_reg_slave`), which decodes the window, applies the shared refusals and answers one cycle after the request, or later for an access the unit holds (code-SRAM reads until their data is back, NCO GO and live reads until the start checks or the context read are done) |
-| `lnt_nco` | built and tested at the top level: slot scheduler (10-cycle round, 3 engines of 8 slots), carrier and code NCOs with dither and noise PRBS, contexts in two flop arrays per lane, shadow registers applied at the dump, slews, host and handoff starts, stop and restart with generations, epoch latch banks that refuse and report an epoch while busy, the NCO words and delay residual of each integration, written at its close into a words array per lane (16 rows of slot and integration parity, in flops) that `lnt_dump` reads, so that only a parity bit rides the slot stream, and a phase correction of the carrier table index that moves the dithered mean of a parked carrier onto its phase |
+| `lnt_nco` | built and tested at the top level: slot scheduler (10-cycle round, 3 engines of 8 slots), carrier and code NCOs with dither and noise PRBS, contexts in two flop arrays per lane, shadow registers applied at the dump, slews, host and handoff starts, stop and restart with generations, a live snapshot per channel (taken by a read of NCO_B1C_PHASE and kept in a RAM of 120 words of 64 bits until the channel's next one), epoch latch banks that refuse and report an epoch while busy, the NCO words and delay residual of each integration, written at its close into a words array per lane (16 rows of slot and integration parity, in flops) that `lnt_dump` reads, so that only a parity bit rides the slot stream, and a phase correction of the carrier table index that moves the dithered mean of a parked carrier onto its phase |
 | `lnt_code_mem` | built, tested at the top level and by its own unit testbench: code and secondary SRAMs, code tables, 72 prefetch buffers, SRAM port arbitration with a bounded host wait, acquisition and secondary chip ports |
 | `lnt_corr` | built and tested at the top level: three engines of nine complex correlators, 32-entry carrier table chosen for its two-step dither (indexed with the NCO's phase correction), partial-sum FIFOs |
 | `lnt_dump` | built and tested at the top level: secondary-code wipe-off, integration of N epochs on the NCO's last flag, FLL cross and dot sums over early, prompt and late, B1I and B1C data symbols, dump queue with its fork to the discriminators and the dump records, and the NCO words of each integration read at its close |
 | `lnt_disc` | built, tested by the loop-path and FLL testbenches and at the top level: one pipelined CORDIC with each iteration over two stages, every discriminator of the specification including the one-epoch FLL, C/N0 and lock metrics (the subcarrier metric against the PLL prompt's signal power), a record issued every 16 cycles and 100 cycles through; an integration of a channel that still has a record in lnt_disc or lnt_chan_seq waits at the head of the dump queue, so a channel's integrations are handled one at a time |
-| `lnt_chan_seq` | built, tested by its own unit testbench, the loop-path testbench and at the top level: every state (HANDOFF, PULL_IN with its frequency-pull phase, PLL_LOCK, SC_ENABLE, AMBIGUITY, COHERENT, FALLBACK, REACQ), B1I NH bit sync, pilot polarity, commands, events, acquisition requests and the handoff arithmetic |
+| `lnt_chan_seq` | built, tested by its own unit testbench, the loop-path testbench and at the top level: every state (HANDOFF, PULL_IN with its frequency-pull phase, PLL_LOCK, SC_ENABLE, AMBIGUITY, COHERENT, FALLBACK, REACQ), B1I NH bit sync, pilot polarity, commands, events, acquisition requests and the handoff arithmetic; a detection that waits for its handoff is kept while the channel is in manual operation and handed off after AUTO |
 | `lnt_loop` | built, tested by the loop-path testbench (words bit-exact to the integer reference in all modes) and at the top level: microcoded FLL-aided PLL, DLL, subcarrier branch, FREQ, PULLIN, LOCK and COHERENT profiles, rounds of pull-in code correction, the word formation of the five modes, 47 to 50 cycles per update |
 | `lnt_meas` | built and tested at the top level: latch-bank copy, combined delay, measurement records, epoch overruns |
 | `lnt_dma` | built and tested at the top level: record formatter, 1,024-word record FIFO with its peak-level register, measurement and symbol rings, AXI4 write bursts, write errors, full rings |
@@ -139,13 +139,13 @@ test's own code changed after its run, the row says so.
 | joint mode at both ends of the Doppler range: two mode 5 channels at +49.9 kHz and -49.9 kHz apparent B1C Doppler (B1I at 49.45 kHz) moving outward at 300 Hz/s. joint_doppler_ends_coherent starts them from joint_coherent_fast's small errors and takes both through PULL_IN, PLL_LOCK, SC_ENABLE and AMBIGUITY to COHERENT, and holds it 10 epochs: every dump and measurement record bit-exact, the combined delay within 0.0095 T_s of the signal's code delay, the carrier within 2.09 Hz of a noise-free run of the loop equations, every loss counter, LATE_UPDATE and STALE_DROP 0 (seeds 1 and 2 on this tree, 6.93 and 6.73 million core cycles). joint_doppler_ends starts them 40 Hz and 0.1 tick off and tracks 60 epochs in PULL_IN, every record bit-exact, the last records within the derived 12.1 Hz bound (-2.30 and 1.61 Hz at seed 1 on this tree; -3.37 and 3.67 Hz at seed 2 on the RTL before this tree's changes; 24.3 million core cycles) | `make test-long` |
 | error paths and races: FIFO_OVERFLOW with its status, interrupt, record flag and recovery (fifo_overflow); counter clears and write-one-to-clear swept over the round (counter_race); CHIP_UNDERRUN on the code memory's own bench; code words written beside running replicas (code_write_live); a B1C data symbol that ends between the last dump and a stop (b1c_symbol_stop) | `make test`, `make test-long` |
 | acquisition: every result of acq_unit bit-exact to the model and within 0.3 tick and 250 Hz of the truth; a plus or minus 50 kHz search of 201 bins takes 0.134 s for B1I and 1.29 s for B1C at 400 MHz; at the top level host searches (acq_host), a search beside 24 joint channels (acq_load), the bin times (acq_time) and search, handoff and lock from ACQUIRE (acq_acquire_lock) | `make test`, `make test-long` |
-| boundary: every register against the specification's tables (regs_map), every interrupt source (irq_sources), rings that wrap and split (dma_rings), both resets with channels tracking (reset_smp_tracking, reset_core_tracking), the worst host code-SRAM access 24 cycles against the 64-cycle limit (host_wait) | `make test` |
+| boundary: every register against the specification's tables (regs_map), the ten live NCO values of three channels each from one sample whatever other channel's snapshot comes between (nco_snapshot_channels), a detection that waits for TRACK_EN not handed off while its channel is in manual operation and handed off after AUTO (manual_waiting_handoff, 4.3 million core cycles), every interrupt source (irq_sources), rings that wrap and split (dma_rings), both resets with channels tracking (reset_smp_tracking, reset_core_tracking), the worst host code-SRAM access 24 cycles against the 64-cycle limit (host_wait) | `make test` |
 | formal: the slot scheduler's start write proved without a depth bound by PDR (98 s), and its delivery (once per channel per sample, the start sample, the record generation) by k-induction with six strengthening invariants, each asserted (56 s); both in CI | `make formal` |
 | 36 mutant rows, three for every unit, all in CI. M020 and M031 proved equivalent with the Yosys equivalence passes and M010 by k-induction in its own harness, so no row is waived without a proof. M036 once ended on its wall-clock limit while its faults flooded the log; a top-level test now ends at its 30th error, and the row is killed at core cycle 280,906 of dma_resp_err | `make mutants`, `make mutants-prove` |
 | line and branch coverage per unit, on this tree's RTL over 33 of the 54 runs (the unit benches but pullin_unit, which fails as listed, and 27 top-level tests; 20 did not finish in the time given to the run): every unit at 96.9% to 100% of lines and branches with the excluded points left out (lnt_smp_in 97.9/98.2, lnt_regs 98.2/97.3, lnt_nco 98.6/98.8, lnt_code_mem 100/97.3, lnt_corr 100/100, lnt_dump 100/97.2, lnt_disc 99.5/100, lnt_loop 99.8/96.9, lnt_chan_seq 99.0/98.3, lnt_meas 100/100, lnt_dma 100/100, lnt_acq 100/98.3); every unhit line and branch (272) has a reason in `dv/cov/exclusions.txt`. 119 of 151 cover points hit, 27 unhit with a reason and 5 without one (listed below), so the target fails | `make coverage` |
-| full-size synthesis at the ASAP7 slow corner, one run of this tree: 899,728 cells (223,543 registers, 38 fakeram7_2048x39, 64 fakeregfile_128x64), 277,557 um2 (standard cells 132,498 um2); clk_core misses 400 MHz by 73.1 ps at ideal clocks (7 endpoints, total negative slack -173 ps) with 137 endpoints under the 100 ps margin; clk_smp meets with 2,320 ps to spare; the NCO lanes' read-known flag has 1,418.7 ps of slack; no array of over 4,096 bits in flops; built for 2,300 ps and timed against the 2,500 ps SDC. Two runs of one tree gave the same netlist in the last two rounds, so one run was made here. The branches of this round, each synthesized alone, gave -80.1 ps and -25.1 ps | `make synth` |
-| layout of five units of this tree at 400 MHz and 40 MHz: every net routed, 0 DRC violations, no negative setup or hold slack at WC or BC, each routed netlist proved equivalent to its RTL; worst clk_core setup WC 235.6 ps (lnt_loop), hold BC 1.2 ps (lnt_dma), clk_smp setup WC 2,335.6 ps (lnt_smp_in) | `make pnr` |
-| the synthesized lnt_top from unknown state: every control output known out of reset, and the AXI4-Lite test passes. From the netlist of the tree before this one; not rerun on this tree | `make gate-sim` |
+| full-size synthesis at the ASAP7 slow corner, one run of this tree: 902,146 cells (223,586 registers, 38 fakeram7_2048x39, 65 fakeregfile_128x64), 278,228 um2 (standard cells 132,894 um2); clk_core misses 400 MHz by 125.6 ps at ideal clocks (196 endpoints, total negative slack -6,256 ps) with 466 endpoints under the 100 ps margin; clk_smp meets with 2,320 ps to spare; every clock-crossing group of lnt_smp_in is under its bound of one core period, 2,500 ps (worst FIFO words 324.4 ps, link state 166.4, write pointer 153.8, fired toggle 144.6); the NCO lanes' read-known flag has 1,324.3 ps of slack; no array of over 4,096 bits in flops; built for 2,300 ps and timed against the 2,500 ps SDC. The tree before this one, synthesized again, gave its recorded -73.1 ps, and two of this tree's changes synthesized alone on it met the clock: 47.9 ps (the launcher's pick in manual operation) and 23.9 ps (the snapshot RAM) | `make synth` |
+| layout of five units of this tree at 400 MHz and 40 MHz: every net routed, 0 DRC violations, no negative setup or hold slack at WC or BC, each routed netlist proved equivalent to its RTL; worst clk_core setup WC 235.6 ps (lnt_loop), hold BC 1.2 ps (lnt_dma), clk_smp setup WC 2,329.9 ps (lnt_smp_in). After route at WC the ten clock-crossing groups of lnt_smp_in are under their bound of 2,500 ps (worst FIFO words 289.9 ps, link state 185.7, write pointer 173.1, fired toggle 155.9) | `make pnr` |
+| the synthesized lnt_top of this tree from unknown state: every control output known out of reset, and the AXI4-Lite test passes | `make gate-sim` |
 | synthesis lint of `lnt_top`: 0 errors, 0 warnings; lint clean on both RAM views, every waiver with a reason; the macro view of the RAM wrappers matches the flop model | `make elab`, `make lint`, `make ram-views` |
 
 ## Known issues
@@ -156,8 +156,8 @@ test's own code changed after its run, the row says so.
 | Target 3 is not measured on its own setting at 30 dB-Hz and 1 ms | on target 3's setting the 1 ms lock metrics stay under their thresholds for over SEQ_LOSS_COUNT epochs and the channel goes to REACQ, in the RTL and the model alike. The weak-signal setting of `make loop-ends` row 12 (lock filter SHIFT 8, SEQ_DWELL_SC 1,500, a 10 Hz second-order PLL, 0.1 Hz DLL and 2 Hz subcarrier branch in COHERENT) holds the row at a ratio of 1.033 (run alone on this tree) on the right chip in 3,000 of 3,000 epochs; its long SC_ENABLE dwell lets the 1 Hz DLL settle the rate that pull-in leaves, because the RTL keeps the DLL closed before COHERENT |
 | Five of the twelve loop-end rows are missed (`make loop-ends`, `loopends_unit`): a 40 Hz PLL at 20 ms, the second-order FLL on e_f at 20 ms at 1 and 20 Hz, and a 20 Hz FLL at 1 ms lose lock, in the RTL and the floating-point model alike; a 0.05 Hz DLL at 1 ms holds COHERENT with 1.206 of the model's code jitter | a 40 Hz PLL at 20 ms has B T = 0.8, past the stability of the discrete loop. e_f is formed over half-epochs whatever N is, so its noise moves the carrier word more than a 10 Hz PLL holds, and at 20 ms e_fl is not formed. The loop reference rounds the carrier aiding and the DLL word apart, the floating-point model rounds their sum; the bench's code error of about 0.02 tick was not traced further |
 | A switch from a third-order LOCK profile to a 1 Hz PLL in the COHERENT profile loses lock within 300 epochs at 40 dB-Hz, in the RTL and the model alike | the frequency-rate state keeps the noise of the wide loop; the loop-end rows lock on a second-order PLL for that reason |
-| The core clock misses 400 MHz by 73.1 ps at ideal clocks (7 endpoints), and 137 endpoints have under 100 ps of slack, the margin held against the variation between runs (`make synth`). This was the second round of restructuring for the core clock, so the miss is listed and not chased further | the failing groups are lnt_dump_sum's three-term FLL sums in stage E (cross -73.1 ps, dot -38.6 ps), which adding two of the terms a stage earlier would fix, and lnt_acq's alignment delta (-22.2 ps). The round removed the earlier groups: lnt_disc_lock's smoothing chain (now at least 285 ps), the dump state accumulation (register-file read registered before the add), the dump FLL products (5-bit pieces, carry-select join) and the slot select of the B1I angle in lnt_disc. Between the round's branches the worst group moved between lnt_disc, lnt_chan_seq's ambiguity sum (-64 ps in one run), lnt_dump_sum and lnt_acq's queue (-25 ps in another), which is the run-to-run variation of changed logic |
-| Synthesis slack varies by about 100 ps between runs of changed logic | two runs of one tree give the same netlist, but a path untouched by a change has moved from 326 to -73 ps between runs with changes elsewhere |
+| The core clock misses 400 MHz by 125.6 ps at ideal clocks (196 endpoints), and 466 endpoints have under 100 ps of slack, the margin held against the variation between runs (`make synth`). Two rounds of restructuring for the core clock were made before this tree, so the miss is listed and not chased further | the failing groups are lnt_dump_sum's flag and state update into w_state (-125.6 ps, 47 endpoints), the write of lnt_chan_seq's detection store from lnt_acq's queue turn (-49.1 ps, 145 endpoints) and lnt_dump_sum's three-term FLL cross sum (-35.2 ps). None of this tree's changes is on these paths. The tree before this one gives -73.1 ps again (the FLL sums, and the dump flag group at +97.9 ps), and the launcher change and the snapshot RAM, each synthesized alone on it, meet the clock (47.9 and 23.9 ps, the dump flag group at +94.9 ps in the first). The miss moves with the run-to-run variation of changed logic. Adding two of the FLL sums' terms a stage earlier, and a register stage before the dump state update, are the next fixes |
+| Synthesis slack varies by over 200 ps between runs of changed logic | two runs of one tree give the same netlist, but a path untouched by a change has moved from 326 to -73 ps between runs with changes elsewhere, and lnt_dump_sum's flag group from 97.9 to -125.6 ps between the tree before this one and this tree |
 | SEQ_SC_LOCK_THR cannot hold a channel out of subcarrier lock | the metric Jbar / (Pbar - Nbar) is about 1.17 with B1I as strong as B1C and saturates at 32767, which meets the largest threshold. joint_fallback therefore loses the subcarrier by B1I power drops. A metric in 1/16384 units would leave room above it |
 | late_update fails: channel 0 ends 59.3 Hz off after its 40 Hz handoff, against a limit of 92% of 40 Hz. LATE_UPDATE reads 2 as expected, and the one-record-per-channel assertions of lnt_disc and lnt_chan_seq pass | the pull-in PLL slips half a cycle at epoch 10344: its error runs to -0.237 cycle against the range of plus or minus 0.25 cycle of the two-quadrant discriminator used before the pilot is confirmed. The same seed run without the held output slips at the same epoch and ends 60.3 Hz off, so the slip comes from the stimulus and the pull-in profile, not from the late updates |
 | `make coverage` fails: 20 top-level runs of make test did not finish on this tree (nine of them have never run in the coverage build: restart_in_flight, epochs_change_queued, acq_host, acq_load, reset_smp_tracking, reset_core_tracking, sec_ram_full, stop_cancels_request, fifo_overflow), and 5 cover points are unhit without a reason: lnt_dump_chk.c_stale and lnt_nco_chk.c_stop_pulse, whose runs did not finish, and lnt_loop_chk.c_stale_before_row, lnt_loop_chk.c_start_waits and lnt_nco_lane_chk.c_host_read_deferred, which no run on any tree has hit, stale_drop and loss_track_off included | the coverage build runs at about 5,600 core cycles per CPU second and the runs got a fraction of a core beside the long tests; a stopped make coverage now goes on with the runs it has not finished. lnt_meas_chk.c_missed_in_bank_window cannot be hit by make test (epoch flags are at least two samples apart and the window lasts about one round), so it is either misaimed or needs a test where a full FIFO moves a flag onto the next sample |
@@ -169,7 +169,8 @@ test's own code changed after its run, the row says so.
 | B1C data symbol records do not appear in full_load | the specification forms them in mode 4 only, and full_load runs every channel in joint mode |
 | psum_loss reaches the partial-sum loss path only by holding lnt_dump's outputs from the testbench | the dump queue drops integrations rather than hold lnt_dump back, and the record path drops records rather than hold the queue, so no port stall reaches the FIFOs |
 | The CI time limits (30 minutes on 8 cores, 100 on 2) were not measured on this tree: its run took 37.9 minutes on 8 cores shared with 11 other simulations, and the last 2-core run, two trees back, took 100.0 minutes | this tree shortens psum_loss (6.8 million core cycles) and M015's run (the symbol hold ends after 4 epochs without a loss, where the fault once held it about 19 million cycles), moves M026, M027, M035 and M036 to dma_rings (1.3 million core cycles) and starts the longest runs of make test first. The longest single runs are now epochs_change_queued (8.6 million core cycles), restart_in_flight (8.1 million), M015 (7.6 million) and psum_loss, and the top-level Verilator build took 994 s of wall time in the shared run |
-| make target3 and make target4 were not rerun on this tree, nor on the one before | the last two trees changed lnt_disc (a longer CORDIC, the subcarrier metric, the pipeline changes for the core clock and the per-channel interlock) and lnt_chan_seq; their figures above are from the RTL before them. The loop-path outputs are checked bit for bit by loop_unit, so the figures are not expected to move, but that was not shown |
+| make target3 and make target4 were not rerun on this tree, nor on the two before | the two trees before this one changed lnt_disc (a longer CORDIC, the subcarrier metric, the pipeline changes for the core clock and the per-channel interlock) and lnt_chan_seq, and this one changes lnt_chan_seq's handoff launcher and lnt_nco's register window; the figures above are from the RTL before them. The loop-path outputs are checked bit for bit by loop_unit, so the figures are not expected to move, but that was not shown |
+| The clock-crossing check of synthesis and layout bounds each crossing path's delay (one core period), not the setup and hold window of a synchronizer's first flop, the time a metastable first flop takes to resolve or the clock skew within each domain, and nothing in the layout keeps a synchronizer's flops together | these are taken to fit in the period that the bound leaves spare of the two flops of margin that the link state has over the write pointer and the fired toggle. ASAP7 has no synchronizer cell, so the chains are ordinary flops, and no resolution time was computed for them |
 | Detection at 35 dB-Hz from one 4 ms snapshot is not reliable, so acq_unit asserts detection at 45 dB-Hz and checks 35 dB-Hz bit for bit only; a LOOP_F_TICK change during a search and a cancel in the last cycles of a replay are not covered | the peak and the second peak are about equal at 35 dB-Hz in the model |
 | The acquisition replica advances at most one hypothesis per group, so LOOP_F_TICK must stay below 429,496,730 (about twice the nominal rate) | the specified replay formula allows more |
 | The NCO words array saved only 130 registers (`make synth` of its branch: 222,668 against 222,798), and the NCO contexts sit in flops | the words no longer ride the slot stream, the partial-sum FIFOs and the dump pipeline, but the three words arrays (16 rows of 247 bits each, 3,952 bits) are under the 4,096-bit line and so are flops too; the platform has no register-file macro shallower than 128 rows |
