@@ -171,6 +171,8 @@ test's own code changed after its run, the row says so.
 | The CI time limits (30 minutes on 8 cores, 100 on 2) were not measured on this tree: its run took 37.9 minutes on 8 cores shared with 11 other simulations, and the last 2-core run, two trees back, took 100.0 minutes | this tree shortens psum_loss (6.8 million core cycles) and M015's run (the symbol hold ends after 4 epochs without a loss, where the fault once held it about 19 million cycles), moves M026, M027, M035 and M036 to dma_rings (1.3 million core cycles) and starts the longest runs of make test first. The longest single runs are now epochs_change_queued (8.6 million core cycles), restart_in_flight (8.1 million), M015 (7.6 million) and psum_loss, and the top-level Verilator build took 994 s of wall time in the shared run |
 | make target3 and make target4 were not rerun on this tree, nor on the two before | the two trees before this one changed lnt_disc (a longer CORDIC, the subcarrier metric, the pipeline changes for the core clock and the per-channel interlock) and lnt_chan_seq, and this one changes lnt_chan_seq's handoff launcher and lnt_nco's register window; the figures above are from the RTL before them. The loop-path outputs are checked bit for bit by loop_unit, so the figures are not expected to move, but that was not shown |
 | The clock-crossing check of synthesis and layout bounds each crossing path's delay (one core period), not the setup and hold window of a synchronizer's first flop, the time a metastable first flop takes to resolve or the clock skew within each domain, and nothing in the layout keeps a synchronizer's flops together | these are taken to fit in the period that the bound leaves spare of the two flops of margin that the link state has over the write pointer and the fired toggle. ASAP7 has no synchronizer cell, so the chains are ordinary flops, and no resolution time was computed for them |
+| A handoff writes 0 to the OFFSET fields of DUMP_NH_PHASE and the secondary phase register as well as clearing their VALID bits, where the Handoff section of the specification names only the VALID bits | found by reading lnt_chan_seq against the specification; neither was changed, and no test reads OFFSET after a handoff |
+| The dump record's N of an integration that runs on after a lost partial sum counts from the epoch of its first partial sum to its closing epoch, where the specification counts the epochs whose first half arrived | the two differ only when an integration loses its closing partial sum and a first half as well; found by reading lnt_dump_sum, not traced in a test |
 | Detection at 35 dB-Hz from one 4 ms snapshot is not reliable, so acq_unit asserts detection at 45 dB-Hz and checks 35 dB-Hz bit for bit only; a LOOP_F_TICK change during a search and a cancel in the last cycles of a replay are not covered | the peak and the second peak are about equal at 35 dB-Hz in the model |
 | The acquisition replica advances at most one hypothesis per group, so LOOP_F_TICK must stay below 429,496,730 (about twice the nominal rate) | the specified replay formula allows more |
 | The NCO words array saved only 130 registers (`make synth` of its branch: 222,668 against 222,798), and the NCO contexts sit in flops | the words no longer ride the slot stream, the partial-sum FIFOs and the dump pipeline, but the three words arrays (16 rows of 247 bits each, 3,952 bits) are under the 4,096-bit line and so are flops too; the platform has no register-file macro shallower than 128 rows |
