@@ -119,8 +119,8 @@ test's own code changed after its run, the row says so.
 
 | result | make target |
 |---|---|
-| 9 model self-tests, 47 top-level tests (35 of them in the simulator only) and 7 unit testbenches (acq_unit in Verilator only). In the clean-clone CI run of this tree: 78 passed, 3 known (pullin_unit in both simulators and the model test test_doppler_ramp) and 0 failed | `make test` |
-| CI: a clean-clone run of `.ci/run` of this tree, with HOME empty, on the 8-core machine while the long tests (eight simulations) and a coverage run (three) shared it, took 2,276 s (37.9 minutes) and passed: lint, elaboration, both formal proofs (73 s and 32 s), make test 78 passed and 3 known, mutants 36 of 36 (M010, M020 and M031 proved). No run on an unshared machine or on two cores was made for this tree; the last run held to two cores (two trees back) took 5,997 s | `.ci/run` |
+| 9 model self-tests, 49 top-level tests (36 of them in the simulator only) and 7 unit testbenches (acq_unit in Verilator only). In the clean-clone CI run of this tree: 81 passed, 3 known (pullin_unit in both simulators and the model test test_doppler_ramp) and 0 failed | `make test` |
+| CI: a clean-clone run of `.ci/run` of this tree, with HOME empty, on the 8-core machine while the long tests (eight simulations) shared it, took 1,412 s (23.5 minutes) and passed: lint, elaboration, both formal proofs (60 s and 22 s), make test 81 passed and 3 known, mutants 36 of 36 (M010, M020 and M031 proved). No run on an unshared machine or on two cores was made for this tree; the last run held to two cores (three trees back) took 5,997 s | `.ci/run` |
 | the 27 long tests, in the simulator on this tree's RTL at seed 1: 26 passed and late_update failed as listed. Core cycles in millions: acq_reacq_all 117.0, acq_reacq_all_queue 109.3, joint_fallback 92.5, acq_reacq 84.9, joint_b1i_loss 64.9, joint_bpsk_bit_sync 60.4, joint_b1i_legacy 58.8, zero_doppler_loop 54.7, joint_coherent 44.5, acq_acquire_lock 43.1, loop_stall 36.5, joint_b1c_data_wrap 36.4, loop_b1c_lock 35.3, joint_bpsk_like 28.9, b1i_doppler_ends 24.3, joint_doppler_ends 24.3, joint_coherent_ci 24.5, acq_time 15.0, b1c_symbol_stop 14.9, full_load 11.3, acq_edge_bins 8.6, corr_smp_formats 7.9, joint_doppler_ends_coherent 6.9, psum_loss 6.8, spacing_track 5.2, late_update 4.8, code_write_live 3.1. b1i_doppler_ends, joint_doppler_ends, joint_doppler_ends_coherent and psum_loss ran on their present code after the other 23, whose code did not change after their run; the RTL is the same for all | `make test-long` |
 | targets 1 and 2: full_load runs 24 joint-mode channels in closed loop, beside a 201-bin B1C search, with the AXI4 write channels stalled for random spans of 1 to 800 cycles. The channels are all in a subcarrier state (SC_ENABLE or later) before the measured 20.25 ms window and all in COHERENT by its end. Every loss and overflow counter reads 0, LATE_UPDATE too, and 648 dump, 624 measurement and 24 B1I symbol records match the model bit for bit. The record FIFO peaked at 260 of its 1,024 words in the window (DMA_FIFO_PEAK), the peak of this stimulus, not the worst burst of review case R20 | `make full-load`, `make test-long` |
 | the same at CI length: full_load_ci measures a 2.25 ms window with all 24 channels in SC_ENABLE or AMBIGUITY, every counter 0 and every record bit-exact; recfifo_peak checks the peak register (492 words with both write channels held, held through the drain, 0 after a write on an empty FIFO) | `make test` |
@@ -168,7 +168,7 @@ test's own code changed after its run, the row says so.
 | CHIP_UNDERRUN is not raised at the top level | the refill of the prefetch buffers has the SRAM port first, so no event at the ports causes an underrun, and the code memory's own bench raises it |
 | B1C data symbol records do not appear in full_load | the specification forms them in mode 4 only, and full_load runs every channel in joint mode |
 | psum_loss reaches the partial-sum loss path only by holding lnt_dump's outputs from the testbench | the dump queue drops integrations rather than hold lnt_dump back, and the record path drops records rather than hold the queue, so no port stall reaches the FIFOs |
-| The CI time limits (30 minutes on 8 cores, 100 on 2) were not measured on this tree: its run took 37.9 minutes on 8 cores shared with 11 other simulations, and the last 2-core run, two trees back, took 100.0 minutes | this tree shortens psum_loss (6.8 million core cycles) and M015's run (the symbol hold ends after 4 epochs without a loss, where the fault once held it about 19 million cycles), moves M026, M027, M035 and M036 to dma_rings (1.3 million core cycles) and starts the longest runs of make test first. The longest single runs are now epochs_change_queued (8.6 million core cycles), restart_in_flight (8.1 million), M015 (7.6 million) and psum_loss, and the top-level Verilator build took 994 s of wall time in the shared run |
+| The CI time limit on two cores (100 minutes) was not measured on this tree. Its run on 8 cores took 23.5 minutes while the eight simulations of the long tests shared the machine, and the last 2-core run, three trees back, took 100.0 minutes | on two cores the call is bound by its CPU time, and this tree adds manual_waiting_handoff (4.3 million core cycles, about 190 CPU-seconds) and nco_snapshot_channels (0.3 million, in both simulators) to it. The longest single runs are epochs_change_queued (8.6 million core cycles), restart_in_flight (8.1 million), M015 (7.6 million) and psum_loss (6.8 million) |
 | make target3 and make target4 were not rerun on this tree, nor on the two before | the two trees before this one changed lnt_disc (a longer CORDIC, the subcarrier metric, the pipeline changes for the core clock and the per-channel interlock) and lnt_chan_seq, and this one changes lnt_chan_seq's handoff launcher and lnt_nco's register window; the figures above are from the RTL before them. The loop-path outputs are checked bit for bit by loop_unit, so the figures are not expected to move, but that was not shown |
 | The clock-crossing check of synthesis and layout bounds each crossing path's delay (one core period), not the setup and hold window of a synchronizer's first flop, the time a metastable first flop takes to resolve or the clock skew within each domain, and nothing in the layout keeps a synchronizer's flops together | these are taken to fit in the period that the bound leaves spare of the two flops of margin that the link state has over the write pointer and the fired toggle. ASAP7 has no synchronizer cell, so the chains are ordinary flops, and no resolution time was computed for them |
 | A handoff writes 0 to the OFFSET fields of DUMP_NH_PHASE and the secondary phase register as well as clearing their VALID bits, where the Handoff section of the specification names only the VALID bits | found by reading lnt_chan_seq against the specification; neither was changed, and no test reads OFFSET after a handoff |
