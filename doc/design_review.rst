@@ -119,7 +119,7 @@ closed-loop tests found in the built design follow in a table of their own.
        tick, misses printed, with the frequency-pull phase and two code
        corrections) fails and is a known issue: 41 of 50 declare PLL lock
        within 400 epochs. make target4 (200 trials per mode): 173 of 200 in
-       mode 3 and 58 of 200 reach COHERENT in mode 5, against 95%. loop_unit
+       mode 3 and 66 of 200 reach COHERENT in mode 5, against 95%. loop_unit
        runs pull-in trials at 60 dB-Hz, 50 of 50 lock
    * - R10. A phase moved anywhere at the epoch sample needs up to 6 reads per
        channel within the next round, and two channels starting together need

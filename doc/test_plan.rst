@@ -1023,8 +1023,8 @@ is met yet.
        when the channel reaches COHERENT within 400 epochs of its start. At
        least 190 must pass, and each miss is printed with its seed, its
        handoff errors and the state it reached. The bench also runs the
-       trials in mode 3, where PLL lock declared counts. Measured: 58 of 200
-       in mode 5 and 173 of 200 in mode 3 (the floating-point model 57 and
+       trials in mode 3, where PLL lock declared counts. Measured: 66 of 200
+       in mode 5 and 173 of 200 in mode 3 (the floating-point model 64 and
        175), and 41 of 50 in pullin_unit (mode 3)
 
 

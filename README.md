@@ -130,7 +130,7 @@ test's own code changed after its run, the row says so.
 | counters and requests: 24 losses of lock under loop load count no STALE_DROP, and clearing CTRL.TRACK_EN with four requests queued and 20 pending returns every channel to IDLE with none left (loss_track_off); all 24 channels lose their signal together and are reacquired through the queue in turn, each handed off once (acq_reacq_all, review case R15); a second handoff after an outage locks as a first one does (acq_reacq, and loop_unit checks that a mode 1 run after a loss repeats a first run bit for bit) | `make test`, `make test-long` |
 | one B1C pilot channel to PLL lock with every record bit-exact: loop_b1c_lock_ci from 3 Hz off | `make test` |
 | the partial-sum loss path: psum_loss holds lnt_dump's outputs from the testbench, integrations are dropped at the full dump queue and partial sums lost in LOST records, all counted and matched to the model; it kills mutant M015. psum_loss takes 6.8 million core cycles (it took 7.4 before its channels started half an epoch sooner), and M015 is killed at 7.6 million; no loss can come before the first 10-epoch B1C data symbol completes | `make test-long`, `make mutants` |
-| target 4 (at least 95% of 200 trials in coherent lock within 400 epochs from 500 Hz and half a tick at 40 dB-Hz), on the RTL's present lock sequence: mode 3 173 of 200 (86.5%), mode 5 58 of 200 (29.0%); the floating-point model 175 and 57. 41 of 50 in pullin_unit (mode 3). These figures are from the RTL before this tree's lnt_disc and lnt_chan_seq changes; make target4 was not rerun | `make target4`, `make test` (pullin_unit) |
+| target 4 (at least 95% of 200 trials in coherent lock within 400 epochs from 500 Hz and half a tick at 40 dB-Hz), on the RTL's present lock sequence: mode 3 173 of 200 (86.5%), mode 5 66 of 200 (33.0%, median 291 and 95th percentile 391 epochs of those that reach it); the floating-point model 175 and 64, on this tree. 41 of 50 in pullin_unit (mode 3) | `make target4`, `make test` (pullin_unit) |
 | target 4 in the floating-point model with the redesigned lock sequence of `doc/lock_sequence.rst` (the RTL does not follow it yet): mode 5 200 of 200 reach COHERENT within 400 epochs (median 254, 95th percentile 285), all 200 AMBIGUITY decisions on the right chip; PLL lock in modes 1 and 2 200 of 200, in modes 3 and 4 199 of 200. Weak-signal profiles are chosen from a C/N0 estimate formed early in PULL_IN (no 40 dB-Hz trial took them): at 30 dB-Hz in mode 5, 50 of 50 trials from a 5 Hz handoff and 46 of 50 from 10 Hz reach COHERENT and hold the right chip 3,000 epochs. The model test of every lock-sequence review finding, L1 to L5, passes | `make target4-model`, `make test` (model test_lock_model) |
 | target 3 (range jitter within 10% of the floating-point model): RTL to model RMS ratio 0.997 to 1.017 at 40 and 50 dB-Hz for 1, 5 and 20 ms and at 30 dB-Hz for 5 and 20 ms; the right subcarrier chip in 10,000 of 10,000 epochs at 45 dB-Hz (target 99.9%). From the RTL of two rounds back (make target3 was not rerun). At 30 dB-Hz and 1 ms on the weak-signal setting of row 12 of the loop-end bench: ratio 1.033 on this tree with the row run alone at seed 1 (`make loop-ends LOOP_ENDS_ROW=12`), right chip in 3,000 of 3,000 epochs; on the RTL before this tree's lnt_disc and lnt_chan_seq changes, 0.992 in the full run and 0.91 to 1.03 run alone at seeds 1 to 12 | `make target3`, `make loop-ends` (row 12) |
 | loop bandwidths at the ends of their ranges, one loop at a time in a mode 5 channel at 40 dB-Hz, at 1 and 20 ms, against the floating-point loops on the same noise: 7 of 12 rows hold COHERENT within 10% of the model (PLL 1 Hz at both lengths, PLL 40 Hz at 1 ms, DLL 0.05 Hz at 20 ms, DLL 5 Hz at both, FLL 1 Hz at 1 ms); 5 miss (listed). Every coefficient at the range ends keeps its 24-bit mantissa, and over 20 minutes of noise-free loop the register arithmetic drifts from exact arithmetic by under 1% of each loop's jitter at 50 dB-Hz | `make loop-ends` |
@@ -152,7 +152,7 @@ test's own code changed after its run, the row says so.
 
 | issue | reason |
 |---|---|
-| Target 4 is not met on the RTL: 86.5% in mode 3 and 29.0% in mode 5 against 95% (`make target4`, `pullin_unit` and `target4_unit` in `dv/known_issues.txt`) | the RTL runs the first lock sequence, in which the PLL re-locks on P_C at PLL_LOCK, SC_LOCKED needs about 50 epochs and the code error left by pull-in is above T_s/4 for AMBIGUITY. The redesigned sequence reaches 200 of 200 in the floating-point model (`doc/lock_sequence.rst`); lnt_chan_seq, lnt_disc, lnt_loop and lnt_nco do not follow it yet |
+| Target 4 is not met on the RTL: 86.5% in mode 3 and 33.0% in mode 5 against 95% (`make target4`, `pullin_unit` and `target4_unit` in `dv/known_issues.txt`) | the RTL runs the first lock sequence, in which the PLL re-locks on P_C at PLL_LOCK, SC_LOCKED needs about 50 epochs and the code error left by pull-in is above T_s/4 for AMBIGUITY. The redesigned sequence reaches 200 of 200 in the floating-point model (`doc/lock_sequence.rst`); lnt_chan_seq, lnt_disc, lnt_loop and lnt_nco do not follow it yet |
 | Target 3 is not measured on its own setting at 30 dB-Hz and 1 ms | on target 3's setting the 1 ms lock metrics stay under their thresholds for over SEQ_LOSS_COUNT epochs and the channel goes to REACQ, in the RTL and the model alike. The weak-signal setting of `make loop-ends` row 12 (lock filter SHIFT 8, SEQ_DWELL_SC 1,500, a 10 Hz second-order PLL, 0.1 Hz DLL and 2 Hz subcarrier branch in COHERENT) holds the row at a ratio of 1.033 (run alone on this tree) on the right chip in 3,000 of 3,000 epochs; its long SC_ENABLE dwell lets the 1 Hz DLL settle the rate that pull-in leaves, because the RTL keeps the DLL closed before COHERENT |
 | Five of the twelve loop-end rows are missed (`make loop-ends`, `loopends_unit`): a 40 Hz PLL at 20 ms, the second-order FLL on e_f at 20 ms at 1 and 20 Hz, and a 20 Hz FLL at 1 ms lose lock, in the RTL and the floating-point model alike; a 0.05 Hz DLL at 1 ms holds COHERENT with 1.206 of the model's code jitter | a 40 Hz PLL at 20 ms has B T = 0.8, past the stability of the discrete loop. e_f is formed over half-epochs whatever N is, so its noise moves the carrier word more than a 10 Hz PLL holds, and at 20 ms e_fl is not formed. The loop reference rounds the carrier aiding and the DLL word apart, the floating-point model rounds their sum; the bench's code error of about 0.02 tick was not traced further |
 | A switch from a third-order LOCK profile to a 1 Hz PLL in the COHERENT profile loses lock within 300 epochs at 40 dB-Hz, in the RTL and the model alike | the frequency-rate state keeps the noise of the wide loop; the loop-end rows lock on a second-order PLL for that reason |
