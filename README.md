@@ -121,7 +121,7 @@ test's own code changed after its run, the row says so.
 |---|---|
 | 9 model self-tests, 49 top-level tests (36 of them in the simulator only) and 7 unit testbenches (acq_unit in Verilator only). In the clean-clone CI run of this tree: 81 passed, 3 known (pullin_unit in both simulators and the model test test_doppler_ramp) and 0 failed | `make test` |
 | CI: a clean-clone run of `.ci/run` of this tree, with HOME empty, on the 8-core machine while the long tests (eight simulations) shared it, took 1,412 s (23.5 minutes) and passed: lint, elaboration, both formal proofs (60 s and 22 s), make test 81 passed and 3 known, mutants 36 of 36 (M010, M020 and M031 proved). No run on an unshared machine or on two cores was made for this tree; the last run held to two cores (three trees back) took 5,997 s | `.ci/run` |
-| the 27 long tests, in the simulator on this tree's RTL at seed 1: 26 passed and late_update failed as listed. Core cycles in millions: acq_reacq_all 117.0, acq_reacq_all_queue 109.3, joint_fallback 92.5, acq_reacq 84.9, joint_b1i_loss 64.9, joint_bpsk_bit_sync 60.4, joint_b1i_legacy 58.8, zero_doppler_loop 54.7, joint_coherent 44.5, acq_acquire_lock 43.1, loop_stall 36.5, joint_b1c_data_wrap 36.4, loop_b1c_lock 35.3, joint_bpsk_like 28.9, b1i_doppler_ends 24.3, joint_doppler_ends 24.3, joint_coherent_ci 24.5, acq_time 15.0, b1c_symbol_stop 14.9, full_load 11.3, acq_edge_bins 8.6, corr_smp_formats 7.9, joint_doppler_ends_coherent 6.9, psum_loss 6.8, spacing_track 5.2, late_update 4.8, code_write_live 3.1. b1i_doppler_ends, joint_doppler_ends, joint_doppler_ends_coherent and psum_loss ran on their present code after the other 23, whose code did not change after their run; the RTL is the same for all | `make test-long` |
+| the 27 long tests, in the simulator on this tree's RTL at seed 1, all on their present code (72 minutes on the 8-core machine, shared with CI, synthesis and layout): 26 passed and late_update failed as listed. Core cycles in millions, each as on the tree before: acq_reacq_all 117.0, acq_reacq_all_queue 109.3, joint_fallback 92.5, acq_reacq 84.9, joint_b1i_loss 64.9, joint_bpsk_bit_sync 60.4, joint_b1i_legacy 58.8, zero_doppler_loop 54.7, joint_coherent 44.5, acq_acquire_lock 43.1, loop_stall 36.5, joint_b1c_data_wrap 36.4, loop_b1c_lock 35.3, joint_bpsk_like 28.9, joint_coherent_ci 24.5, b1i_doppler_ends 24.3, joint_doppler_ends 24.3, acq_time 15.0, b1c_symbol_stop 14.9, full_load 11.3, acq_edge_bins 8.6, corr_smp_formats 7.9, joint_doppler_ends_coherent 6.9, psum_loss 6.8, spacing_track 5.2, late_update 4.8, code_write_live 3.1 | `make test-long` |
 | targets 1 and 2: full_load runs 24 joint-mode channels in closed loop, beside a 201-bin B1C search, with the AXI4 write channels stalled for random spans of 1 to 800 cycles. The channels are all in a subcarrier state (SC_ENABLE or later) before the measured 20.25 ms window and all in COHERENT by its end. Every loss and overflow counter reads 0, LATE_UPDATE too, and 648 dump, 624 measurement and 24 B1I symbol records match the model bit for bit. The record FIFO peaked at 260 of its 1,024 words in the window (DMA_FIFO_PEAK), the peak of this stimulus, not the worst burst of review case R20 | `make full-load`, `make test-long` |
 | the same at CI length: full_load_ci measures a 2.25 ms window with all 24 channels in SC_ENABLE or AMBIGUITY, every counter 0 and every record bit-exact; recfifo_peak checks the peak register (492 words with both write channels held, held through the drain, 0 after a write on an empty FIFO) | `make test` |
 | joint mode from a host start to COHERENT with the combined delay checked against the signal, in CI: joint_coherent_fast (2 Hz, 0.005 tick and both carrier phases 0.05 cycle off, a 3-epoch pull-in, the shortest dwells) reaches COHERENT 6.0 epochs after the start and its end after 13.1, with 8 records in COHERENT within 0.0117 T_s of the signal's code delay (5.7 million core cycles, the CI run of this tree). On the reference channel of the model, with each handoff error drawn up to twice the test's, 1,000 of 1,000 random starts reach its end within 18 epochs | `make test`, model test test_joint_start |
@@ -132,11 +132,11 @@ test's own code changed after its run, the row says so.
 | the partial-sum loss path: psum_loss holds lnt_dump's outputs from the testbench, integrations are dropped at the full dump queue and partial sums lost in LOST records, all counted and matched to the model; it kills mutant M015. psum_loss takes 6.8 million core cycles (it took 7.4 before its channels started half an epoch sooner), and M015 is killed at 7.6 million; no loss can come before the first 10-epoch B1C data symbol completes | `make test-long`, `make mutants` |
 | target 4 (at least 95% of 200 trials in coherent lock within 400 epochs from 500 Hz and half a tick at 40 dB-Hz), on the RTL's present lock sequence: mode 3 173 of 200 (86.5%), mode 5 66 of 200 (33.0%, median 291 and 95th percentile 391 epochs of those that reach it); the floating-point model 175 and 64, on this tree. 41 of 50 in pullin_unit (mode 3) | `make target4`, `make test` (pullin_unit) |
 | target 4 in the floating-point model with the redesigned lock sequence of `doc/lock_sequence.rst` (the RTL does not follow it yet): mode 5 200 of 200 reach COHERENT within 400 epochs (median 254, 95th percentile 285), all 200 AMBIGUITY decisions on the right chip; PLL lock in modes 1 and 2 200 of 200, in modes 3 and 4 199 of 200. Weak-signal profiles are chosen from a C/N0 estimate formed early in PULL_IN (no 40 dB-Hz trial took them): at 30 dB-Hz in mode 5, 50 of 50 trials from a 5 Hz handoff and 46 of 50 from 10 Hz reach COHERENT and hold the right chip 3,000 epochs. The model test of every lock-sequence review finding, L1 to L5, passes | `make target4-model`, `make test` (model test_lock_model) |
-| target 3 (range jitter within 10% of the floating-point model): RTL to model RMS ratio 0.997 to 1.017 at 40 and 50 dB-Hz for 1, 5 and 20 ms and at 30 dB-Hz for 5 and 20 ms; the right subcarrier chip in 10,000 of 10,000 epochs at 45 dB-Hz (target 99.9%). From the RTL of two rounds back (make target3 was not rerun). At 30 dB-Hz and 1 ms on the weak-signal setting of row 12 of the loop-end bench: ratio 1.033 on this tree with the row run alone at seed 1 (`make loop-ends LOOP_ENDS_ROW=12`), right chip in 3,000 of 3,000 epochs; on the RTL before this tree's lnt_disc and lnt_chan_seq changes, 0.992 in the full run and 0.91 to 1.03 run alone at seeds 1 to 12 | `make target3`, `make loop-ends` (row 12) |
+| target 3 (range jitter within 10% of the floating-point model): RTL to model RMS ratio 0.997 to 1.017 at 40 and 50 dB-Hz for 1, 5 and 20 ms and at 30 dB-Hz for 5 and 20 ms; the right subcarrier chip in 10,000 of 10,000 epochs at 45 dB-Hz (target 99.9%). Measured on this tree; the 30 dB-Hz and 1 ms row leaves COHERENT on target 3's setting, as listed. At 30 dB-Hz and 1 ms on the weak-signal setting of row 12 of the loop-end bench: ratio 1.033 on the tree before this one with the row run alone at seed 1 (`make loop-ends LOOP_ENDS_ROW=12`, not rerun on this tree), right chip in 3,000 of 3,000 epochs; on the RTL before the last two rounds of lnt_disc and lnt_chan_seq changes, 0.992 in the full run and 0.91 to 1.03 run alone at seeds 1 to 12 | `make target3`, `make loop-ends` (row 12) |
 | loop bandwidths at the ends of their ranges, one loop at a time in a mode 5 channel at 40 dB-Hz, at 1 and 20 ms, against the floating-point loops on the same noise: 7 of 12 rows hold COHERENT within 10% of the model (PLL 1 Hz at both lengths, PLL 40 Hz at 1 ms, DLL 0.05 Hz at 20 ms, DLL 5 Hz at both, FLL 1 Hz at 1 ms); 5 miss (listed). Every coefficient at the range ends keeps its 24-bit mantissa, and over 20 minutes of noise-free loop the register arithmetic drifts from exact arithmetic by under 1% of each loop's jitter at 50 dB-Hz | `make loop-ends` |
 | target 3 at 0 Hz apparent B1C Doppler through the bit-exact correlators, with the phase-corrected carrier index: RMS ratio 1.054, 1.044 and 1.017 at 40 dB-Hz and 1, 5 and 20 ms, and 1.054, 1.053 and 1.035 at 50 dB-Hz (target 1.10); parked-carrier bias at most 0.0006 cycle over 384 phases (0.0019 without the correction), correlation loss 0.39 dB. The 20 ms rows run on target 3's coherent profile (10 Hz PLL) | `make carrier-study` |
-| ranges at their ends: legacy B1I at plus and minus 49.9 kHz moving outward at 300 Hz/s for 60 epochs, the last records within a bound of 12.0 Hz derived from the pull-in loop's word noise (b1i_doppler_ends: -3.42 and 1.82 Hz at seed 1 on this tree, -2.85 and 1.70 Hz at seed 2 on the RTL before this tree's changes, 24.3 million core cycles); searches at the edge bins of a plus or minus 50 kHz grid (acq_edge_bins); tracking at both ends of both E-L spacing ranges (spacing_track, R14); samples of 2 to 8 bits in both formats (corr_smp_formats); every mode against every integration length it takes before the pilot is confirmed (lengths_all_modes) | `make test-long`, `make test` |
-| joint mode at both ends of the Doppler range: two mode 5 channels at +49.9 kHz and -49.9 kHz apparent B1C Doppler (B1I at 49.45 kHz) moving outward at 300 Hz/s. joint_doppler_ends_coherent starts them from joint_coherent_fast's small errors and takes both through PULL_IN, PLL_LOCK, SC_ENABLE and AMBIGUITY to COHERENT, and holds it 10 epochs: every dump and measurement record bit-exact, the combined delay within 0.0095 T_s of the signal's code delay, the carrier within 2.09 Hz of a noise-free run of the loop equations, every loss counter, LATE_UPDATE and STALE_DROP 0 (seeds 1 and 2 on this tree, 6.93 and 6.73 million core cycles). joint_doppler_ends starts them 40 Hz and 0.1 tick off and tracks 60 epochs in PULL_IN, every record bit-exact, the last records within the derived 12.1 Hz bound (-2.30 and 1.61 Hz at seed 1 on this tree; -3.37 and 3.67 Hz at seed 2 on the RTL before this tree's changes; 24.3 million core cycles) | `make test-long` |
+| ranges at their ends: legacy B1I at plus and minus 49.9 kHz moving outward at 300 Hz/s for 60 epochs, the last records within a bound of 12.0 Hz derived from the pull-in loop's word noise (b1i_doppler_ends: -3.42 and 1.82 Hz at seed 1 on this tree, -2.85 and 1.70 Hz at seed 2 on the RTL before the last two trees' changes, 24.3 million core cycles); searches at the edge bins of a plus or minus 50 kHz grid (acq_edge_bins); tracking at both ends of both E-L spacing ranges (spacing_track, R14); samples of 2 to 8 bits in both formats (corr_smp_formats); every mode against every integration length it takes before the pilot is confirmed (lengths_all_modes) | `make test-long`, `make test` |
+| joint mode at both ends of the Doppler range: two mode 5 channels at +49.9 kHz and -49.9 kHz apparent B1C Doppler (B1I at 49.45 kHz) moving outward at 300 Hz/s. joint_doppler_ends_coherent starts them from joint_coherent_fast's small errors and takes both through PULL_IN, PLL_LOCK, SC_ENABLE and AMBIGUITY to COHERENT, and holds it 10 epochs: every dump and measurement record bit-exact, the combined delay within 0.0095 T_s of the signal's code delay, the carrier within 2.09 Hz of a noise-free run of the loop equations, every loss counter, LATE_UPDATE and STALE_DROP 0 (seed 1 on this tree and seed 2 on the tree before, 6.93 and 6.73 million core cycles). joint_doppler_ends starts them 40 Hz and 0.1 tick off and tracks 60 epochs in PULL_IN, every record bit-exact, the last records within the derived 12.1 Hz bound (-2.30 and 1.61 Hz at seed 1 on this tree; -3.37 and 3.67 Hz at seed 2 on the RTL before the last two trees' changes; 24.3 million core cycles) | `make test-long` |
 | error paths and races: FIFO_OVERFLOW with its status, interrupt, record flag and recovery (fifo_overflow); counter clears and write-one-to-clear swept over the round (counter_race); CHIP_UNDERRUN on the code memory's own bench; code words written beside running replicas (code_write_live); a B1C data symbol that ends between the last dump and a stop (b1c_symbol_stop) | `make test`, `make test-long` |
 | acquisition: every result of acq_unit bit-exact to the model and within 0.3 tick and 250 Hz of the truth; a plus or minus 50 kHz search of 201 bins takes 0.134 s for B1I and 1.29 s for B1C at 400 MHz; at the top level host searches (acq_host), a search beside 24 joint channels (acq_load), the bin times (acq_time) and search, handoff and lock from ACQUIRE (acq_acquire_lock) | `make test`, `make test-long` |
 | boundary: every register against the specification's tables (regs_map), the ten live NCO values of three channels each from one sample whatever other channel's snapshot comes between (nco_snapshot_channels), a detection that waits for TRACK_EN not handed off while its channel is in manual operation and handed off after AUTO (manual_waiting_handoff, 4.3 million core cycles), every interrupt source (irq_sources), rings that wrap and split (dma_rings), both resets with channels tracking (reset_smp_tracking, reset_core_tracking), the worst host code-SRAM access 24 cycles against the 64-cycle limit (host_wait) | `make test` |
@@ -153,7 +153,7 @@ test's own code changed after its run, the row says so.
 | issue | reason |
 |---|---|
 | Target 4 is not met on the RTL: 86.5% in mode 3 and 33.0% in mode 5 against 95% (`make target4`, `pullin_unit` and `target4_unit` in `dv/known_issues.txt`) | the RTL runs the first lock sequence, in which the PLL re-locks on P_C at PLL_LOCK, SC_LOCKED needs about 50 epochs and the code error left by pull-in is above T_s/4 for AMBIGUITY. The redesigned sequence reaches 200 of 200 in the floating-point model (`doc/lock_sequence.rst`); lnt_chan_seq, lnt_disc, lnt_loop and lnt_nco do not follow it yet |
-| Target 3 is not measured on its own setting at 30 dB-Hz and 1 ms | on target 3's setting the 1 ms lock metrics stay under their thresholds for over SEQ_LOSS_COUNT epochs and the channel goes to REACQ, in the RTL and the model alike. The weak-signal setting of `make loop-ends` row 12 (lock filter SHIFT 8, SEQ_DWELL_SC 1,500, a 10 Hz second-order PLL, 0.1 Hz DLL and 2 Hz subcarrier branch in COHERENT) holds the row at a ratio of 1.033 (run alone on this tree) on the right chip in 3,000 of 3,000 epochs; its long SC_ENABLE dwell lets the 1 Hz DLL settle the rate that pull-in leaves, because the RTL keeps the DLL closed before COHERENT |
+| Target 3 is not measured on its own setting at 30 dB-Hz and 1 ms | on target 3's setting the 1 ms lock metrics stay under their thresholds for over SEQ_LOSS_COUNT epochs and the channel goes to REACQ, in the RTL and the model alike. The weak-signal setting of `make loop-ends` row 12 (lock filter SHIFT 8, SEQ_DWELL_SC 1,500, a 10 Hz second-order PLL, 0.1 Hz DLL and 2 Hz subcarrier branch in COHERENT) holds the row at a ratio of 1.033 (run alone on the tree before this one) on the right chip in 3,000 of 3,000 epochs; its long SC_ENABLE dwell lets the 1 Hz DLL settle the rate that pull-in leaves, because the RTL keeps the DLL closed before COHERENT |
 | Five of the twelve loop-end rows are missed (`make loop-ends`, `loopends_unit`): a 40 Hz PLL at 20 ms, the second-order FLL on e_f at 20 ms at 1 and 20 Hz, and a 20 Hz FLL at 1 ms lose lock, in the RTL and the floating-point model alike; a 0.05 Hz DLL at 1 ms holds COHERENT with 1.206 of the model's code jitter | a 40 Hz PLL at 20 ms has B T = 0.8, past the stability of the discrete loop. e_f is formed over half-epochs whatever N is, so its noise moves the carrier word more than a 10 Hz PLL holds, and at 20 ms e_fl is not formed. The loop reference rounds the carrier aiding and the DLL word apart, the floating-point model rounds their sum; the bench's code error of about 0.02 tick was not traced further |
 | A switch from a third-order LOCK profile to a 1 Hz PLL in the COHERENT profile loses lock within 300 epochs at 40 dB-Hz, in the RTL and the model alike | the frequency-rate state keeps the noise of the wide loop; the loop-end rows lock on a second-order PLL for that reason |
 | The core clock misses 400 MHz by 125.6 ps at ideal clocks (196 endpoints), and 466 endpoints have under 100 ps of slack, the margin held against the variation between runs (`make synth`). Two rounds of restructuring for the core clock were made before this tree, so the miss is listed and not chased further | the failing groups are lnt_dump_sum's flag and state update into w_state (-125.6 ps, 47 endpoints), the write of lnt_chan_seq's detection store from lnt_acq's queue turn (-49.1 ps, 145 endpoints) and lnt_dump_sum's three-term FLL cross sum (-35.2 ps). None of this tree's changes is on these paths. The tree before this one gives -73.1 ps again (the FLL sums, and the dump flag group at +97.9 ps), and the launcher change and the snapshot RAM, each synthesized alone on it, meet the clock (47.9 and 23.9 ps, the dump flag group at +94.9 ps in the first). The miss moves with the run-to-run variation of changed logic. Adding two of the FLL sums' terms a stage earlier, and a register stage before the dump state update, are the next fixes |
@@ -169,7 +169,6 @@ test's own code changed after its run, the row says so.
 | B1C data symbol records do not appear in full_load | the specification forms them in mode 4 only, and full_load runs every channel in joint mode |
 | psum_loss reaches the partial-sum loss path only by holding lnt_dump's outputs from the testbench | the dump queue drops integrations rather than hold lnt_dump back, and the record path drops records rather than hold the queue, so no port stall reaches the FIFOs |
 | The CI time limit on two cores (100 minutes) was not measured on this tree. Its run on 8 cores took 23.5 minutes while the eight simulations of the long tests shared the machine, and the last 2-core run, three trees back, took 100.0 minutes | on two cores the call is bound by its CPU time, and this tree adds manual_waiting_handoff (4.3 million core cycles, about 190 CPU-seconds) and nco_snapshot_channels (0.3 million, in both simulators) to it. The longest single runs are epochs_change_queued (8.6 million core cycles), restart_in_flight (8.1 million), M015 (7.6 million) and psum_loss (6.8 million) |
-| make target3 and make target4 were not rerun on this tree, nor on the two before | the two trees before this one changed lnt_disc (a longer CORDIC, the subcarrier metric, the pipeline changes for the core clock and the per-channel interlock) and lnt_chan_seq, and this one changes lnt_chan_seq's handoff launcher and lnt_nco's register window; the figures above are from the RTL before them. The loop-path outputs are checked bit for bit by loop_unit, so the figures are not expected to move, but that was not shown |
 | The clock-crossing check of synthesis and layout bounds each crossing path's delay (one core period), not the setup and hold window of a synchronizer's first flop, the time a metastable first flop takes to resolve or the clock skew within each domain, and nothing in the layout keeps a synchronizer's flops together | these are taken to fit in the period that the bound leaves spare of the two flops of margin that the link state has over the write pointer and the fired toggle. ASAP7 has no synchronizer cell, so the chains are ordinary flops, and no resolution time was computed for them |
 | A handoff writes 0 to the OFFSET fields of DUMP_NH_PHASE and the secondary phase register as well as clearing their VALID bits, where the Handoff section of the specification names only the VALID bits | found by reading lnt_chan_seq against the specification; neither was changed, and no test reads OFFSET after a handoff |
 | The dump record's N of an integration that runs on after a lost partial sum counts from the epoch of its first partial sum to its closing epoch, where the specification counts the epochs whose first half arrived | the two differ only when an integration loses its closing partial sum and a first half as well; found by reading lnt_dump_sum, not traced in a test |
