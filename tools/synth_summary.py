@@ -22,6 +22,8 @@ PATH_STEP = re.compile(r"\s*-?[\d.]+\s+-?[\d.]+\s+[v^]\s+\d+\s+-?[\d.]+\s+-?[\d.
 PATH_ARRIVAL = re.compile(r"\s*(-?[\d.]+)\s+arrival at (\S+) \(.*\)$")
 PATH_REQUIRED = re.compile(r"\s*(-?[\d.]+)\s+required$")
 PATH_SLACK = re.compile(r"\s*(-?[\d.]+)\s+slack \((met|violated)\)$")
+ESTIMATE_PATH = re.compile(r"Path from \S+ to \S+: starts at \S+, arrives at \S+, is needed at \S+, "
+                           r"slack (-?[\d.]+)$")
 NO_PATH = "no path is found"
 CROSSING_PATH_LIMIT = 100000
 
@@ -174,6 +176,34 @@ def crossing_check(folder, clocks):
     return crossings.check(paths, reported, clocks)
 
 
+def estimate_slack(folder):
+    """Worst slack of the layout estimate, at the build period."""
+    slacks = [float(match.group(1)) for line in read_lines(folder / "estimate.txt")
+              if (match := ESTIMATE_PATH.match(line))]
+    if not slacks:
+        raise ReportError("estimate.txt: no path with a slack")
+    return min(slacks)
+
+
+def stated_check(clock_lines, estimate, stated):
+    """Faults of a run worse than the stated core-clock figures.
+
+    Figures are compared as the summary prints them, to 0.1 ps.
+    """
+    faults = []
+    clock, slack_floor, failing_limit, estimate_floor = stated
+    if clock not in clock_lines:
+        return [f"no timing of the stated clock {clock}"]
+    slack, failing = clock_lines[clock]
+    if round(slack, 1) < slack_floor:
+        faults.append(f"{clock} worst slack {slack:.1f} ps is worse than the stated {slack_floor:.1f} ps")
+    if failing > failing_limit:
+        faults.append(f"{clock} has {failing} failing endpoints, more than the stated {failing_limit}")
+    if round(estimate, 1) < estimate_floor:
+        faults.append(f"layout estimate slack {estimate:.1f} ps is worse than the stated {estimate_floor:.1f} ps")
+    return faults
+
+
 def path_groups(endpoints):
     """Paths grouped by start and end register, worst first."""
     groups = collections.OrderedDict()
@@ -187,8 +217,9 @@ def path_groups(endpoints):
     return groups
 
 
-def summarize(folder, exit_code, top, flop_limit, group_count, margin):
+def summarize(folder, exit_code, top, flop_limit, group_count, margin, stated):
     lines = []
+    clock_lines = {}
     record_path = folder / "record.json"
     if not record_path.is_file():
         raise ReportError("no run record")
@@ -218,6 +249,7 @@ def summarize(folder, exit_code, top, flop_limit, group_count, margin):
         if not worst:
             raise ReportError(f"worst_{clock}.txt: no timed path")
         failing = sum(1 for slack, _, _ in internal if slack < 0)
+        clock_lines[clock] = (worst[0][0], failing)
         more = "+" if failing == len(internal) and failing > 0 else ""
         lines.append(f"worst slack    {clock} {worst[0][0]:.1f} ps (all paths to it), "
                      f"{internal[0][0]:.1f} ps within it, {failing}{more} failing endpoints within it"
@@ -236,7 +268,9 @@ def summarize(folder, exit_code, top, flop_limit, group_count, margin):
         lines.append(f"ports          worst to an output {outputs[0][0]:.1f} ps ({outputs[0][2]})")
     lines.append(f"total negative slack {figures['total_negative_slack']:.1f} ps")
     lines += watched(folder)
+    estimate = estimate_slack(folder)
     lines.append(f"layout estimate: {record.get('native', '')}")
+    lines.append(f"layout estimate slack {estimate:.1f} ps at the build period")
     if volatile:
         lines.append(f"run time       {volatile.get('wall_s', 0):.0f} s wall, {volatile.get('cpu_s', 0):.0f} s CPU, "
                      f"peak memory {volatile.get('peak_rss_mb', 0)} MB")
@@ -263,6 +297,11 @@ def summarize(folder, exit_code, top, flop_limit, group_count, margin):
     if crossings.directions(figures["clocks"]):
         crossing_lines, faults = crossing_check(folder, figures["clocks"])
         lines += crossing_lines
+    if stated is not None:
+        faults += stated_check(clock_lines, estimate, stated)
+        slack_floor, failing_limit, estimate_floor = stated[1:]
+        lines.append(f"stated figures {stated[0]} worst slack {slack_floor:.1f} ps, {failing_limit} failing "
+                     f"endpoints, layout estimate slack {estimate_floor:.1f} ps: a worse run fails")
     for fault in faults:
         lines.append(f"FAIL  synth: {fault}")
     return lines, faults
@@ -276,10 +315,19 @@ def main():
     parser.add_argument("--flop-limit", type=int, required=True)
     parser.add_argument("--groups", type=int, default=10)
     parser.add_argument("--margin", type=float, required=True)
+    parser.add_argument("--stated-clock")
+    parser.add_argument("--stated-slack", type=float)
+    parser.add_argument("--stated-failing", type=int)
+    parser.add_argument("--stated-estimate", type=float)
     args = parser.parse_args()
+    stated = (args.stated_clock, args.stated_slack, args.stated_failing, args.stated_estimate)
+    if any(word is None for word in stated) and any(word is not None for word in stated):
+        parser.error("the stated figures need all four of --stated-clock, -slack, -failing and -estimate")
+    if stated[0] is None:
+        stated = None
     try:
         lines, faults = summarize(args.folder, args.exit_code, args.top, args.flop_limit, args.groups,
-                                  args.margin)
+                                  args.margin, stated)
     except (ReportError, ValueError, KeyError, json.JSONDecodeError) as error:
         print(f"FAIL  synth: {error}")
         return 1

@@ -55,10 +55,14 @@ synth_run = gatesyn --run-record $(3)/record.json tools/synth.tcl top=$(1) out=$
   "dont_use=$(SYNTH_DONT_USE)" "build_period=$(SYNTH_BUILD_PERIOD)" "watch=$(SYNTH_WATCH)"
 
 # Summary of the synthesis reports. It fails on a failed run, on a missing or
-# unparsed report and on a watched pattern that matches no pin.
-#   $(call synth_summary,OUT_DIR,EXIT_CODE,TOP)
+# unparsed report and on a watched pattern that matches no pin. With the
+# words of synth_stated it also fails on a core clock worse than the stated
+# figures of syn/syn.mk.
+#   $(call synth_summary,OUT_DIR,EXIT_CODE,TOP[,STATED_WORDS])
 synth_summary = python3 -B tools/synth_summary.py $(1) --exit-code $(2) --top $(3) \
-  --flop-limit $(SYNTH_FLOP_LIMIT) --margin $(SYNTH_SLACK_MARGIN)
+  --flop-limit $(SYNTH_FLOP_LIMIT) --margin $(SYNTH_SLACK_MARGIN) $(4)
+synth_stated = --stated-clock $(SYNTH_STATED_CLOCK) --stated-slack $(SYNTH_STATED_SLACK) \
+  --stated-failing $(SYNTH_STATED_FAILING) --stated-estimate $(SYNTH_STATED_ESTIMATE)
 
 # Synthesis of one unit for its layout, by tools/synth.tcl with the settings
 # of syn/syn.mk and the unit's own SDC. The steps that the equivalence check
