@@ -261,7 +261,7 @@ synth:
 	@echo "synthesis: $(TOP)"
 	@rc=0; $(call synth_run,$(TOP),$(RTL_F) $(SYNTH_MACRO_F),$(BUILD)/synth) \
 	  > $(BUILD)/synth/synth.log 2>&1 || rc=$$?; \
-	$(call synth_summary,$(BUILD)/synth,$$rc,$(TOP))
+	$(call synth_summary,$(BUILD)/synth,$$rc,$(TOP),$(synth_stated))
 
 # Layout of the units, summary in $(BUILD)/pnr/summary.txt
 include syn/pnr/pnr.mk

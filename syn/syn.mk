@@ -45,3 +45,12 @@ SYNTH_SLACK_MARGIN = 100
 # Start points whose worst path the summary gives whatever its slack. The NCO
 # lanes' read-known flag once fed the whole of stage 1 and failed by 485 ps.
 SYNTH_WATCH = u_nco.g_lane?*?.u_lane.read_known_q*/CLK
+
+# The core clock as the README states it: worst slack at ideal clocks (ps),
+# failing endpoints, and the worst slack of the layout estimate at the build
+# period (ps). A run worse in any of them fails the summary, so a change can't
+# make the stated figure worse without the README and these lines saying so.
+SYNTH_STATED_CLOCK = clk_core
+SYNTH_STATED_SLACK = -73.1
+SYNTH_STATED_FAILING = 7
+SYNTH_STATED_ESTIMATE = 4.0
