@@ -3120,11 +3120,11 @@ formed from them as in the mode table with a zero DLL term. Then
 
 and both carrier phases are 0. W_K is unsigned here, and sample indices are
 added and subtracted modulo 2^48. The 2 moves the result from the middle of a
-five-sample group to its first sample. The handoff clears the VALID bits of
-both phase registers once the start context is computed, before the start is
-offered (NH first, then the secondary phase). They stay cleared if the start
-is then refused, and a STOP, ACQUIRE or host start that withdraws the
-detection meanwhile may find either or both cleared. The remaining error is
+five-sample group to its first sample. The handoff clears both phase
+registers (OFFSET and VALID) once the start context is computed, before the
+start is offered (NH first, then the secondary phase). They stay cleared if
+the start is then refused, and a STOP, ACQUIRE or host start that withdraws
+the detection meanwhile may find either or both cleared. The remaining error is
 about 0.3 tick and 250 Hz, within the plus or minus half a tick and 500 Hz
 that pull-in absorbs. On B1I an NH transition
 inside a coherent block can move the peak by up to about one bin step, or hide

@@ -170,7 +170,6 @@ test's own code changed after its run, the row says so.
 | psum_loss reaches the partial-sum loss path only by holding lnt_dump's outputs from the testbench | the dump queue drops integrations rather than hold lnt_dump back, and the record path drops records rather than hold the queue, so no port stall reaches the FIFOs |
 | The CI time limit on two cores (100 minutes) was not measured on this tree. Its run on 8 cores took 23.5 minutes while the eight simulations of the long tests shared the machine, and the last 2-core run, three trees back, took 100.0 minutes | on two cores the call is bound by its CPU time, and this tree adds manual_waiting_handoff (4.3 million core cycles, about 190 CPU-seconds) and nco_snapshot_channels (0.3 million, in both simulators) to it. The longest single runs are epochs_change_queued (8.6 million core cycles), restart_in_flight (8.1 million), M015 (7.6 million) and psum_loss (6.8 million) |
 | The clock-crossing check of synthesis and layout bounds each crossing path's delay (one core period), not the setup and hold window of a synchronizer's first flop, the time a metastable first flop takes to resolve or the clock skew within each domain, and nothing in the layout keeps a synchronizer's flops together | these are taken to fit in the period that the bound leaves spare of the two flops of margin that the link state has over the write pointer and the fired toggle. ASAP7 has no synchronizer cell, so the chains are ordinary flops, and no resolution time was computed for them |
-| A handoff writes 0 to the OFFSET fields of DUMP_NH_PHASE and the secondary phase register as well as clearing their VALID bits, where the Handoff section of the specification names only the VALID bits | found by reading lnt_chan_seq against the specification; neither was changed, and no test reads OFFSET after a handoff |
 | The dump record's N of an integration that runs on after a lost partial sum counts from the epoch of its first partial sum to its closing epoch, where the specification counts the epochs whose first half arrived | the two differ only when an integration loses its closing partial sum and a first half as well; found by reading lnt_dump_sum, not traced in a test |
 | Detection at 35 dB-Hz from one 4 ms snapshot is not reliable, so acq_unit asserts detection at 45 dB-Hz and checks 35 dB-Hz bit for bit only; a LOOP_F_TICK change during a search and a cancel in the last cycles of a replay are not covered | the peak and the second peak are about equal at 35 dB-Hz in the model |
 | The acquisition replica advances at most one hypothesis per group, so LOOP_F_TICK must stay below 429,496,730 (about twice the nominal rate) | the specified replay formula allows more |
