@@ -60,11 +60,13 @@ module lnt_smp_cond
   // subtraction gives the exact result.
   localparam int unsigned LIMIT_W = 10;
   localparam int unsigned DIFF_W = LIMIT_W + 1;
+  localparam int unsigned UPPER_W = DC_ACC_W - SAMPLE_W;
 
   typedef logic signed [SAMPLE_W-1:0] value_t;
   typedef logic signed [DC_ACC_W-1:0] acc_t;
   typedef logic signed [LIMIT_W-1:0] limit_t;
   typedef logic signed [DIFF_W-1:0] diff_t;
+  typedef logic [UPPER_W-1:0] upper_t;
 
   localparam limit_t LIMIT_MAX = limit_t'(2 ** (LIMIT_W - 1) - 1);
   localparam limit_t LIMIT_MIN = limit_t'(-(2 ** (LIMIT_W - 1)));
@@ -142,6 +144,22 @@ module lnt_smp_cond
     return $unsigned(value[SAMPLE_W-1] ? -value : value);
   endfunction
 
+  // Only the low SAMPLE_W bits of the sum wait for a carry chain from the
+  // sample. Its carry and sign then pick the upper bits as they are, one up or
+  // one down. Both steps are registered in stage 1, which is exact because the
+  // accumulator holds still until the sample reaches stage 3.
+  function automatic acc_t add_sample(acc_t acc, value_t value, upper_t up, upper_t down);
+    logic [SAMPLE_W:0] low;
+    logic carry;
+    logic negative;
+    upper_t upper;
+    low = {1'b0, acc[SAMPLE_W-1:0]} + {1'b0, value};
+    carry = low[SAMPLE_W];
+    negative = $unsigned(value[SAMPLE_W-1]);
+    upper = (carry == negative) ? $unsigned(acc[DC_ACC_W-1:SAMPLE_W]) : (carry ? up : down);
+    return $signed({upper, low[SAMPLE_W-1:0]});
+  endfunction
+
   // Loop state
   acc_t acc_i_q;
   acc_t acc_q_q;
@@ -157,6 +175,8 @@ module lnt_smp_cond
   acc_t s1_shifted_q;
   logic s1_round_i;
   logic s1_round_q;
+  upper_t s1_upper_i;
+  upper_t s1_upper_q;
 
   // Stage 2, subtraction
   logic s2_valid;
@@ -169,6 +189,10 @@ module lnt_smp_cond
   acc_t s2_shifted_q;
   logic s2_round_i;
   logic s2_round_q;
+  upper_t s2_upper_up_i;
+  upper_t s2_upper_up_q;
+  upper_t s2_upper_down_i;
+  upper_t s2_upper_down_q;
   acc_t s2_est_i;
   acc_t s2_est_q;
   limit_t s2_limit_i;
@@ -253,6 +277,8 @@ module lnt_smp_cond
   assign s1_shifted_q = s1_set.late.dc_en ? acc_q_q >>> s1_set.dc_shift : acc_t'(0);
   assign s1_round_i = s1_set.late.dc_en && acc_i_q[s1_set.dc_shift-1'b1];
   assign s1_round_q = s1_set.late.dc_en && acc_q_q[s1_set.dc_shift-1'b1];
+  assign s1_upper_i = $unsigned(acc_i_q[DC_ACC_W-1:SAMPLE_W]);
+  assign s1_upper_q = $unsigned(acc_q_q[DC_ACC_W-1:SAMPLE_W]);
 
   assign overflow_event = s1_valid && rd_ovf;
 
@@ -275,6 +301,10 @@ module lnt_smp_cond
       s2_shifted_q <= s1_shifted_q;
       s2_round_i <= s1_round_i;
       s2_round_q <= s1_round_q;
+      s2_upper_up_i <= s1_upper_i + 1'b1;
+      s2_upper_up_q <= s1_upper_q + 1'b1;
+      s2_upper_down_i <= s1_upper_i - 1'b1;
+      s2_upper_down_q <= s1_upper_q - 1'b1;
       s2_limit_i <= s1_set.late.dc_en ? round_limit(acc_i_q, s1_set.dc_shift) : limit_t'(0);
       s2_limit_q <= s1_set.late.dc_en ? round_limit(acc_q_q, s1_set.dc_shift) : limit_t'(0);
     end
@@ -309,8 +339,8 @@ module lnt_smp_cond
       s3_y_q   <= s2_y_q;
       s3_abs_i <= magnitude_of(s2_y_i);
       s3_abs_q <= magnitude_of(s2_y_q);
-      s3_sum_i <= acc_i_q + acc_t'(s2_v_i);
-      s3_sum_q <= acc_q_q + acc_t'(s2_v_q);
+      s3_sum_i <= add_sample(acc_i_q, s2_v_i, s2_upper_up_i, s2_upper_down_i);
+      s3_sum_q <= add_sample(acc_q_q, s2_v_q, s2_upper_up_q, s2_upper_down_q);
       s3_est_i <= s2_est_i;
       s3_est_q <= s2_est_q;
     end
