@@ -187,9 +187,10 @@ four stages, with dot as its real part and cross as its imaginary part:
 #. The carry is added to the high part, and S is sign extended from 58 bits.
 
 S is complete on offset 7 and waits for the free CORDIC residue 8. The result
-is the two-quadrant angle shifted right by one. Every register that feeds the
-multipliers drives more than 60 multiplier inputs, so the operands of the two
-cross products come from a second, kept copy of the operand registers.
+is the two-quadrant angle shifted right by one. The operand register holds a
+separate, kept copy of both pieces for each of the 36 partial products, so
+every register bit drives one multiplier and no buffer tree sits in front of
+the partial products.
 
 We keep only 28 bits of each sum. A one-epoch sum is two wrapped 26-bit
 partial sums, and P_C adds 3/8 of one more, so every sum that can take part is

@@ -80,8 +80,15 @@ module lnt_disc_fll
   typedef logic signed [PART_W-1:0] part_t;
   typedef logic signed [CLASS_W-1:0] class_t;
   typedef piece_t [PIECES-1:0] pieces_t;
+  typedef piece_t [PIECES-1:0][PIECES-1:0] piece_grid_t;
   typedef part_t [PIECES-1:0][PIECES-1:0] parts_t;
   typedef class_t [CLASSES-1:0] classes_t;
+
+  // Both pieces of every partial product of one product
+  typedef struct packed {
+    piece_grid_t a;
+    piece_grid_t b;
+  } operands_t;
 
   function automatic logic [EPOCH_W-1:0] next_epoch(logic [EPOCH_W-1:0] tag);
     return (tag == EPOCH_W'(FRAME_LAST)) ? '0 : tag + 1'b1;
@@ -96,15 +103,26 @@ module lnt_disc_fll
     return pieces;
   endfunction
 
-  function automatic parts_t multiply(fll_sum_t a, fll_sum_t b);
-    pieces_t a_pieces;
-    pieces_t b_pieces;
-    parts_t  parts;
+  function automatic operands_t spread(fll_sum_t a, fll_sum_t b);
+    pieces_t   a_pieces;
+    pieces_t   b_pieces;
+    operands_t operands;
     a_pieces = cut(a);
     b_pieces = cut(b);
     for (int unsigned i = 0; i < PIECES; i++) begin
       for (int unsigned j = 0; j < PIECES; j++) begin
-        parts[i][j] = PART_W'(a_pieces[i] * b_pieces[j]);
+        operands.a[i][j] = a_pieces[i];
+        operands.b[i][j] = b_pieces[j];
+      end
+    end
+    return operands;
+  endfunction
+
+  function automatic parts_t multiply(operands_t operands);
+    parts_t parts;
+    for (int unsigned i = 0; i < PIECES; i++) begin
+      for (int unsigned j = 0; j < PIECES; j++) begin
+        parts[i][j] = PART_W'(operands.a[i][j] * operands.b[i][j]);
       end
     end
     return parts;
@@ -164,14 +182,10 @@ module lnt_disc_fll
   fll_sum_t now_im;
   fll_sum_t then_re;
   fll_sum_t then_im;
-  fll_sum_t now_re_q;
-  fll_sum_t now_im_q;
-  fll_sum_t then_re_q;
-  fll_sum_t then_im_q;
-  (* keep *) fll_sum_t now_re_copy_q;
-  (* keep *) fll_sum_t now_im_copy_q;
-  (* keep *) fll_sum_t then_re_copy_q;
-  (* keep *) fll_sum_t then_im_copy_q;
+  (* keep *) operands_t re_re_operands_q;
+  (* keep *) operands_t im_im_operands_q;
+  (* keep *) operands_t im_re_operands_q;
+  (* keep *) operands_t re_im_operands_q;
 
   parts_t re_re_q;
   parts_t im_im_q;
@@ -269,29 +283,25 @@ module lnt_disc_fll
     end
   end
 
-  // Each operand reaches 60 and more multiplier inputs. The copies for the
-  // cross products halve that load, and are kept so that synthesis does not
-  // merge them back.
+  // Every partial product gets its own copy of its two pieces, so that a
+  // register drives one multiplier and no buffer tree sits in front of the
+  // product. The copies are kept so that synthesis does not merge them back.
   always_ff @(posedge clk) begin
     if (product_start) begin
-      now_re_q <= now_re;
-      now_im_q <= now_im;
-      then_re_q <= then_re;
-      then_im_q <= then_im;
-      now_re_copy_q <= now_re;
-      now_im_copy_q <= now_im;
-      then_re_copy_q <= then_re;
-      then_im_copy_q <= then_im;
+      re_re_operands_q <= spread(now_re, then_re);
+      im_im_operands_q <= spread(now_im, then_im);
+      im_re_operands_q <= spread(now_im, then_re);
+      re_im_operands_q <= spread(now_re, then_im);
     end
   end
 
   // Partial products
   always_ff @(posedge clk) begin
     if (at_q[AT_FLL_EARLY+1] || at_q[AT_FLL_LATE+1] || at_q[AT_FLL_PROMPT+1]) begin
-      re_re_q <= multiply(now_re_q, then_re_q);
-      im_im_q <= multiply(now_im_q, then_im_q);
-      im_re_q <= multiply(now_im_copy_q, then_re_copy_q);
-      re_im_q <= multiply(now_re_copy_q, then_im_copy_q);
+      re_re_q <= multiply(re_re_operands_q);
+      im_im_q <= multiply(im_im_operands_q);
+      im_re_q <= multiply(im_re_operands_q);
+      re_im_q <= multiply(re_im_operands_q);
     end
   end
 
