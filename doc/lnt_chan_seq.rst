@@ -278,7 +278,9 @@ lnt_chan_seq_launch takes the waiting channels in round-robin order, one at a
 time, and only while CTRL.TRACK_EN is 1. It reads the detection from the RAM,
 computes the start with lnt_chan_seq_handoff (about 200 cycles), writes
 DUMP_NH_PHASE and then DUMP_SEC_PHASE with VALID clear (each waits for a cycle
-without a bit sync write) and offers the start on the handoff port. If
+without a bit sync write) and offers the start on the handoff port. The RAM
+is written one cycle after the control accepts a result, and a channel picked
+in that cycle takes its detection from the write register instead. If
 TRACK_EN drops meanwhile, the control withdraws the detection, as it
 withdraws every request then, and the launch unit drops it. The offer is held
 until lnt_nco takes it.

@@ -70,6 +70,10 @@ module lnt_chan_seq_launch
   logic still_waiting;
   mode_e channel_mode;
   logic [RESULT_W-1:0] read_data;
+  logic write_valid_q;
+  acq_res_t write_res_q;
+  logic forward;
+  logic forward_q;
 
   logic compute_valid;
   logic compute_ready;
@@ -113,15 +117,31 @@ module lnt_chan_seq_launch
 
   assign picking = (state_q == LAUNCH_IDLE) && track_en && any_waiting;
 
+  // The RAM is written a cycle after the control accepts a detection, so that
+  // the engine's take and result logic does not reach its write port. A pick
+  // of that channel in the write cycle would read the older word, so it takes
+  // the detection from the write register instead.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_valid_q <= 1'b0;
+      write_res_q   <= '0;
+    end else begin
+      write_valid_q <= detect;
+      write_res_q   <= res;
+    end
+  end
+
+  assign forward = write_valid_q && (write_res_q.channel == pick);
+
   // Detections, one word per channel
   lnt_ram_1r1w #(
       .DEPTH(NUM_CHANNELS),
       .WIDTH(RESULT_W)
   ) u_results (
       .wr_clk   (clk),
-      .wr_enable(detect),
-      .wr_addr  (res.channel),
-      .wr_data  (res),
+      .wr_enable(write_valid_q),
+      .wr_addr  (write_res_q.channel),
+      .wr_data  (write_res_q),
       .rd_clk   (clk),
       .rd_enable(picking),
       .rd_addr  (pick),
@@ -154,6 +174,7 @@ module lnt_chan_seq_launch
       channel_q <= '0;
       last_q <= CHAN_W'(NUM_CHANNELS - 1);
       aborted_q <= 1'b0;
+      forward_q <= 1'b0;
     end else begin
       if ((state_q != LAUNCH_IDLE) && !still_waiting) begin
         aborted_q <= 1'b1;
@@ -164,6 +185,7 @@ module lnt_chan_seq_launch
           if (picking) begin
             channel_q <= pick;
             last_q <= pick;
+            forward_q <= forward;
             state_q <= LAUNCH_LOAD;
           end
         end
@@ -214,8 +236,13 @@ module lnt_chan_seq_launch
       mode_q <= MODE_OFF;
       start_q <= '0;
     end else begin
+      if (picking && forward) begin
+        result_q <= write_res_q;
+      end
       if (state_q == LAUNCH_LOAD) begin
-        result_q <= acq_res_t'(read_data);
+        if (!forward_q) begin
+          result_q <= acq_res_t'(read_data);
+        end
         mode_q <= channel_mode;
       end
       if ((state_q == LAUNCH_WAIT) && done_valid) begin

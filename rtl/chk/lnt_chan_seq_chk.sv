@@ -54,9 +54,14 @@ module lnt_chan_seq_chk
     input logic     [NUM_CHANNELS-1:0] search_take,
     input logic                        res_valid,
     input acq_res_t                    res,
+    input logic                        detect,
     input logic     [NUM_CHANNELS-1:0] handing,
     input logic                        launch_picking,
     input logic     [      CHAN_W-1:0] launch_pick,
+    input logic                        launch_compute,
+    input logic     [      CHAN_W-1:0] launch_channel,
+    input acq_res_t                    launch_result,
+    input logic                        launch_forward,
     input logic                        handoff_valid,
     input logic                        handoff_ready,
     input handoff_t                    handoff_start
@@ -243,6 +248,27 @@ module lnt_chan_seq_chk
 
   c_handoff :
   cover property (handoff_valid && handoff_ready);
+
+  // Latest detection of each channel, in the cycle the control accepts it
+  acq_res_t detections[NUM_CHANNELS];
+  logic launch_compute_q;
+
+  always_ff @(posedge clk) begin
+    if (detect) begin
+      detections[res.channel] <= res;
+    end
+    launch_compute_q <= rst_n && launch_compute;
+  end
+
+  // A launch computes from its channel's latest detection. A picked channel
+  // waits for its handoff and has no search running, so no newer detection of
+  // it can arrive before the first cycle of the computation.
+  a_launch_detection :
+  assert property (rst_n && launch_compute && !launch_compute_q |->
+      launch_result == detections[launch_channel]);
+
+  c_launch_forward :
+  cover property (rst_n && launch_compute && !launch_compute_q && launch_forward);
 
   // Phase writes: a found NH phase, or a clear of a channel waiting for its handoff
   a_phase_wr_form :

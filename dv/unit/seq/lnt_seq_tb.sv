@@ -241,6 +241,16 @@ module lnt_seq_tb;
     end
   end
 
+  // Launches that took their detection from the launcher's write register,
+  // recorded at each pick
+  bit launch_forwarded[NUM_CHANNELS];
+
+  always @(posedge clk_core) begin
+    if (rst_core_n && u_chan_seq.u_launch.picking) begin
+      launch_forwarded[u_chan_seq.u_launch.pick] = u_chan_seq.u_launch.forward;
+    end
+  end
+
   //--------------------------------------------------------------------------
   // Levels the bench sets
 
@@ -1084,6 +1094,61 @@ module lnt_seq_tb;
     repeat (4) @(posedge clk_core);
   endtask
 
+  // A first handoff that waits for TRACK_EN reads its detection from the RAM. A
+  // channel picked in the cycle after its next detection is handed off with
+  // that detection and not the older word, and a detection of another channel
+  // in the pick cycle waits in the RAM for its own launch
+  task automatic case_detection_forward(int c, int d);
+    track_en <= 1'b0;
+    @(posedge clk_core);
+    command(c, CMD_ACQUIRE, 1'b0, "ACQUIRE for the first handoff");
+    take_request(c);
+    phase_writes.delete();
+    report(c, 1'b1, 4567, 32'h0000_C000, 48'd4_970_000);
+    repeat (20) @(posedge clk_core);
+    track_en <= 1'b1;
+    expect_handoff(c, 4567, 32'h0000_C000, 48'd4_970_000, 0);
+    check(!launch_forwarded[c], "a launch long after its detection reads the RAM");
+    wait_running(c);
+    command(c, CMD_STOP, 1'b0, "STOP after the first handoff");
+    repeat (4) @(posedge clk_core);
+
+    command(c, CMD_ACQUIRE, 1'b0, "ACQUIRE for the second handoff");
+    command(d, CMD_ACQUIRE, 1'b0, "ACQUIRE");
+    take_request(c);
+    take_request(d);
+    phase_writes.delete();
+    res <= acq_res_t'{
+        channel: chan(c),
+        detected: 1'b1,
+        code_phase: ACQ_PHASE_W'(5678),
+        doppler: 32'hFFFF_4000,
+        index: 48'd4_980_000
+    };
+    res_valid <= 1'b1;
+    @(posedge clk_core);
+    res <= acq_res_t'{
+        channel: chan(d),
+        detected: 1'b1,
+        code_phase: ACQ_PHASE_W'(6789),
+        doppler: 32'h0000_6000,
+        index: 48'd4_990_000
+    };
+    @(posedge clk_core);
+    res_valid <= 1'b0;
+    @(posedge clk_core);
+    check(launch_forwarded[c], $sformatf("channel %0d: not picked in the cycle of its RAM write",
+                                         c));
+    expect_handoff(c, 5678, 32'hFFFF_4000, 48'd4_980_000, 0);
+    expect_handoff(d, 6789, 32'h0000_6000, 48'd4_990_000, 0);
+    check(!launch_forwarded[d], $sformatf("channel %0d: picked before its RAM write", d));
+    wait_running(c);
+    wait_running(d);
+    command(c, CMD_STOP, 1'b0, "STOP");
+    command(d, CMD_STOP, 1'b0, "STOP");
+    repeat (4) @(posedge clk_core);
+  endtask
+
   // Random windows against the reference until one passes
   task automatic case_ambiguity_random(int c);
     loop_req_t req;
@@ -1149,6 +1214,7 @@ module lnt_seq_tb;
     case_host_stop_pending(11);
     case_manual_waiting(12);
     case_manual_computing(13);
+    case_detection_forward(14, 15);
 
     repeat (20) @(posedge clk_core);
     check(phase_writes.size() == 0, "phase writes outside a handoff");
