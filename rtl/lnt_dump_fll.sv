@@ -1,29 +1,31 @@
-// FLL products of one epoch, cross = Im(h2) Re(h1) - Re(h2) Im(h1) and
-// dot = Re(h2) Re(h1) + Im(h2) Im(h1), in four stages. The 27-bit operands are
-// split into a signed high part and an unsigned 13-bit low part, and the parts
-// of h1 once more into three pieces of at most 5 bits. The first stage holds 48
-// products of at most 14 x 6 bits and the second joins them into the products
-// of the parts by weight. The third adds the parts of the two products of cross
-// and of dot into a low sum of weight 1 and a high sum of weight 2^26, and the
-// fourth joins the two with the carry of the low sum, so no stage holds a
-// full-width add.
+// FLL products of the epoch terms, cross = Im(h2) Re(h1) - Re(h2) Im(h1) and
+// dot = Re(h2) Re(h1) + Im(h2) Im(h1), summed over the terms in four stages.
+// The 27-bit operands are split into a signed high part and an unsigned 13-bit
+// low part, and the parts of h1 once more into three pieces of at most 5 bits.
+// The first stage holds the products of at most 14 x 6 bits and the second
+// joins them into the products of the parts by weight. The third adds the
+// parts of the two products of cross and of dot into a low sum of weight 1 and
+// a high sum of weight 2^26, and the fourth adds the low sums and the high sums
+// of the terms. The output joins the two with the carry of the low total, so no
+// stage holds a full-width add.
 module lnt_dump_fll
   import lnt_pkg::*;
 #(
-    parameter int unsigned PROMPT_W = 27
+    parameter int unsigned PROMPT_W = 27,
+    parameter int unsigned TERMS    = 3
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic                       start,
-    input logic signed [PROMPT_W-1:0] h1_re,
-    input logic signed [PROMPT_W-1:0] h1_im,
-    input logic signed [PROMPT_W-1:0] h1_re_dot,
-    input logic signed [PROMPT_W-1:0] h1_im_dot,
-    input logic signed [PROMPT_W-1:0] h2_re,
-    input logic signed [PROMPT_W-1:0] h2_im,
+    input logic                                  start,
+    input logic signed [TERMS-1:0][PROMPT_W-1:0] h1_re,
+    input logic signed [TERMS-1:0][PROMPT_W-1:0] h1_im,
+    input logic signed [TERMS-1:0][PROMPT_W-1:0] h1_re_dot,
+    input logic signed [TERMS-1:0][PROMPT_W-1:0] h1_im_dot,
+    input logic signed [TERMS-1:0][PROMPT_W-1:0] h2_re,
+    input logic signed [TERMS-1:0][PROMPT_W-1:0] h2_im,
 
-    // Four cycles after start
+    // Four cycles after start, from the registers of the term sums
     output logic signed [FLL_W-1:0] cross_sum,
     output logic signed [FLL_W-1:0] dot_sum
 );
@@ -38,7 +40,13 @@ module lnt_dump_fll
   localparam int unsigned LOW_SUM_W = JOIN_SHIFT + 3;
   localparam int unsigned HIGH_SUM_W = PRODUCT_W - JOIN_SHIFT + 2;
   localparam int unsigned CARRY_W = 2;
-  localparam int unsigned HALF_W = HIGH_SUM_W / 2;
+  localparam int unsigned TOTAL_CARRY_W = CARRY_W + unsigned'($clog2(TERMS));
+  localparam int unsigned TOTAL_HIGH_W = HIGH_SUM_W + unsigned'($clog2(TERMS));
+  localparam int unsigned TOTAL_LOW_W = JOIN_SHIFT + TOTAL_CARRY_W;
+  localparam int unsigned TOTAL_W = (TOTAL_HIGH_W > TOTAL_LOW_W) ? TOTAL_HIGH_W : TOTAL_LOW_W;
+  localparam int unsigned TOTAL_HALF_W = TOTAL_W / 2;
+  localparam int unsigned JOINED_W = FLL_W - JOIN_SHIFT;
+  localparam int unsigned HALF_W = JOINED_W / 2;
   localparam int unsigned PIECES = 3;
   localparam int unsigned PIECE_SHIFT = 5;
   localparam int unsigned PIECE_W = PIECE_SHIFT + 1;
@@ -47,6 +55,10 @@ module lnt_dump_fll
 
   if ((HIGH_W < LOW_W + 1) || (CUT_W < HIGH_W + 1)) begin : g_width_check
     $error("lnt_dump_fll needs a high part of LOW_W + 1 to CUT_W - 1 bits");
+  end
+
+  if ((TERMS < 2) || (JOINED_W < TOTAL_HIGH_W + 1)) begin : g_total_check
+    $error("lnt_dump_fll needs two terms or more and FLL_W to hold the high total");
   end
 
   typedef logic signed [SUB_W-1:0] sub_t;
@@ -79,6 +91,9 @@ module lnt_dump_fll
   localparam high_sum_t CROSS_HIGH_BIAS = high_sum_t'(2);
 
   typedef logic [JOIN_SHIFT+CARRY_W-1:0] pair_low_t;
+  typedef logic [TOTAL_LOW_W-1:0] total_low_t;
+  typedef logic signed [TOTAL_HIGH_W-1:0] total_high_t;
+  typedef logic [TOTAL_W-1:0] total_t;
 
   // A part of the second operand, extended to CUT_W bits, gives unsigned
   // pieces and a signed top piece
@@ -152,48 +167,85 @@ module lnt_dump_fll
     return high_sum_t'(high_high) + middle_high;
   endfunction
 
-  // The carry goes into the low half of the high sum, and the upper half is
-  // taken as it is or plus one by the carry out of that, so the last stage
-  // holds no carry chain longer than HALF_W + 1 bits
-  function automatic logic signed [FLL_W-1:0] join_sums(high_sum_t high, pair_low_t low);
-    logic [HALF_W:0] bottom;
-    logic [HIGH_SUM_W-HALF_W-1:0] top;
-    logic signed [HIGH_SUM_W-1:0] joined;
-    bottom = {1'b0, high[HALF_W-1:0]} + (HALF_W + 1)'(low[JOIN_SHIFT+:CARRY_W]);
-    top = unsigned'(high[HIGH_SUM_W-1:HALF_W]);
-    if (bottom[HALF_W]) begin
-      top = top + (HIGH_SUM_W - HALF_W)'(1'b1);
+  // The terms are reduced to a sum and a carry word without carry chains, and
+  // the two are added in halves with the upper half selected by the carry, so
+  // the term sums hold no carry chain longer than TOTAL_HALF_W + 1 bits
+  function automatic total_t term_sum(total_t terms[TERMS]);
+    total_t sum;
+    total_t carry;
+    total_t term;
+    logic [TOTAL_HALF_W:0] bottom;
+    logic [TOTAL_W-TOTAL_HALF_W-1:0] top;
+    logic [TOTAL_W-TOTAL_HALF_W-1:0] top_carry;
+    sum   = terms[0];
+    carry = terms[1];
+    for (int unsigned t = 2; t < TERMS; t++) begin
+      term  = sum;
+      sum   = term ^ carry ^ terms[t];
+      carry = ((term & carry) | (term & terms[t]) | (carry & terms[t])) << 1;
     end
-    joined = signed'({top, bottom[HALF_W-1:0]});
-    return signed'({(FLL_W - JOIN_SHIFT)'(joined), low[JOIN_SHIFT-1:0]});
+    bottom = {1'b0, sum[TOTAL_HALF_W-1:0]} + {1'b0, carry[TOTAL_HALF_W-1:0]};
+    top = sum[TOTAL_W-1:TOTAL_HALF_W] + carry[TOTAL_W-1:TOTAL_HALF_W];
+    top_carry = (TOTAL_W - TOTAL_HALF_W)'(({sum[TOTAL_W-1:TOTAL_HALF_W], 1'b1} +
+                                           {carry[TOTAL_W-1:TOTAL_HALF_W], 1'b1}) >> 1);
+    if (bottom[TOTAL_HALF_W]) begin
+      top = top_carry;
+    end
+    return {top, bottom[TOTAL_HALF_W-1:0]};
   endfunction
 
-  logic      pieces_valid_q;
-  pieces_t   im2_re1_pieces_q;
-  pieces_t   re2_im1_pieces_q;
-  pieces_t   re2_re1_pieces_q;
-  pieces_t   im2_im1_pieces_q;
+  // The carry goes into the low half of the high total, and the upper half is
+  // taken as it is or plus one by the carry out of that, so the join holds no
+  // carry chain longer than HALF_W + 1 bits
+  function automatic logic signed [FLL_W-1:0] join_sums(total_high_t high, total_low_t low);
+    logic signed [JOINED_W-1:0] high_wide;
+    logic [HALF_W:0] bottom;
+    logic [JOINED_W-HALF_W-1:0] top;
+    high_wide = JOINED_W'(high);
+    bottom = {1'b0, high_wide[HALF_W-1:0]} + (HALF_W + 1)'(low[JOIN_SHIFT+:TOTAL_CARRY_W]);
+    top = unsigned'(high_wide[JOINED_W-1:HALF_W]);
+    if (bottom[HALF_W]) begin
+      top = top + (JOINED_W - HALF_W)'(1'b1);
+    end
+    return signed'({top, bottom[HALF_W-1:0], low[JOIN_SHIFT-1:0]});
+  endfunction
 
-  logic      parts_valid_q;
-  parts_t    im2_re1_q;
-  parts_t    re2_im1_q;
-  parts_t    re2_re1_q;
-  parts_t    im2_im1_q;
+  logic        pieces_valid_q;
+  pieces_t     im2_re1_pieces_q   [TERMS];
+  pieces_t     re2_im1_pieces_q   [TERMS];
+  pieces_t     re2_re1_pieces_q   [TERMS];
+  pieces_t     im2_im1_pieces_q   [TERMS];
 
-  low_sum_t  im2_re1_low;
-  low_sum_t  re2_im1_low;
-  low_sum_t  re2_re1_low;
-  low_sum_t  im2_im1_low;
-  high_sum_t im2_re1_high;
-  high_sum_t re2_im1_high;
-  high_sum_t re2_re1_high;
-  high_sum_t im2_im1_high;
+  logic        parts_valid_q;
+  parts_t      im2_re1_q          [TERMS];
+  parts_t      re2_im1_q          [TERMS];
+  parts_t      re2_re1_q          [TERMS];
+  parts_t      im2_im1_q          [TERMS];
 
-  logic      sums_valid_q;
-  pair_low_t cross_low_q;
-  high_sum_t cross_high_q;
-  pair_low_t dot_low_q;
-  high_sum_t dot_high_q;
+  low_sum_t    im2_re1_low        [TERMS];
+  low_sum_t    re2_im1_low        [TERMS];
+  low_sum_t    re2_re1_low        [TERMS];
+  low_sum_t    im2_im1_low        [TERMS];
+  high_sum_t   im2_re1_high       [TERMS];
+  high_sum_t   re2_im1_high       [TERMS];
+  high_sum_t   re2_re1_high       [TERMS];
+  high_sum_t   im2_im1_high       [TERMS];
+
+  logic        sums_valid_q;
+  pair_low_t   cross_low_q        [TERMS];
+  high_sum_t   cross_high_q       [TERMS];
+  pair_low_t   dot_low_q          [TERMS];
+  high_sum_t   dot_high_q         [TERMS];
+
+  total_t      cross_low_terms    [TERMS];
+  total_t      cross_high_terms   [TERMS];
+  total_t      dot_low_terms      [TERMS];
+  total_t      dot_high_terms     [TERMS];
+
+  total_low_t  cross_low_total_q;
+  total_high_t cross_high_total_q;
+  total_low_t  dot_low_total_q;
+  total_high_t dot_high_total_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -211,48 +263,73 @@ module lnt_dump_fll
   // register, which halves the load on each h1 bit.
   always_ff @(posedge clk) begin
     if (start) begin
-      im2_re1_pieces_q <= piece_products(h2_im, h1_re);
-      re2_im1_pieces_q <= piece_products(h2_re, h1_im);
-      re2_re1_pieces_q <= piece_products(h2_re, h1_re_dot);
-      im2_im1_pieces_q <= piece_products(h2_im, h1_im_dot);
+      for (int unsigned t = 0; t < TERMS; t++) begin
+        im2_re1_pieces_q[t] <= piece_products(signed'(h2_im[t]), signed'(h1_re[t]));
+        re2_im1_pieces_q[t] <= piece_products(signed'(h2_re[t]), signed'(h1_im[t]));
+        re2_re1_pieces_q[t] <= piece_products(signed'(h2_re[t]), signed'(h1_re_dot[t]));
+        im2_im1_pieces_q[t] <= piece_products(signed'(h2_im[t]), signed'(h1_im_dot[t]));
+      end
     end
   end
 
   // Partial products
   always_ff @(posedge clk) begin
     if (pieces_valid_q) begin
-      im2_re1_q <= join_pieces(im2_re1_pieces_q);
-      re2_im1_q <= join_pieces(re2_im1_pieces_q);
-      re2_re1_q <= join_pieces(re2_re1_pieces_q);
-      im2_im1_q <= join_pieces(im2_im1_pieces_q);
+      for (int unsigned t = 0; t < TERMS; t++) begin
+        im2_re1_q[t] <= join_pieces(im2_re1_pieces_q[t]);
+        re2_im1_q[t] <= join_pieces(re2_im1_pieces_q[t]);
+        re2_re1_q[t] <= join_pieces(re2_re1_pieces_q[t]);
+        im2_im1_q[t] <= join_pieces(im2_im1_pieces_q[t]);
+      end
     end
   end
 
   // Low and high sums of each product, then of each pair
-  assign im2_re1_low  = low_sum(im2_re1_q.low_low, im2_re1_q.middle[LOW_W-1:0]);
-  assign re2_im1_low  = low_sum(re2_im1_q.low_low, re2_im1_q.middle[LOW_W-1:0]);
-  assign re2_re1_low  = low_sum(re2_re1_q.low_low, re2_re1_q.middle[LOW_W-1:0]);
-  assign im2_im1_low  = low_sum(im2_im1_q.low_low, im2_im1_q.middle[LOW_W-1:0]);
-  assign im2_re1_high = high_sum(im2_re1_q.high_high, im2_re1_q.middle);
-  assign re2_im1_high = high_sum(re2_im1_q.high_high, re2_im1_q.middle);
-  assign re2_re1_high = high_sum(re2_re1_q.high_high, re2_re1_q.middle);
-  assign im2_im1_high = high_sum(im2_im1_q.high_high, im2_im1_q.middle);
+  always_comb begin
+    for (int unsigned t = 0; t < TERMS; t++) begin
+      im2_re1_low[t]  = low_sum(im2_re1_q[t].low_low, im2_re1_q[t].middle[LOW_W-1:0]);
+      re2_im1_low[t]  = low_sum(re2_im1_q[t].low_low, re2_im1_q[t].middle[LOW_W-1:0]);
+      re2_re1_low[t]  = low_sum(re2_re1_q[t].low_low, re2_re1_q[t].middle[LOW_W-1:0]);
+      im2_im1_low[t]  = low_sum(im2_im1_q[t].low_low, im2_im1_q[t].middle[LOW_W-1:0]);
+      im2_re1_high[t] = high_sum(im2_re1_q[t].high_high, im2_re1_q[t].middle);
+      re2_im1_high[t] = high_sum(re2_im1_q[t].high_high, re2_im1_q[t].middle);
+      re2_re1_high[t] = high_sum(re2_re1_q[t].high_high, re2_re1_q[t].middle);
+      im2_im1_high[t] = high_sum(im2_im1_q[t].high_high, im2_im1_q[t].middle);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (parts_valid_q) begin
-      cross_low_q  <= pair_low_t'(im2_re1_low - re2_im1_low + CROSS_LOW_BIAS);
-      cross_high_q <= im2_re1_high - re2_im1_high - CROSS_HIGH_BIAS;
-      dot_low_q    <= pair_low_t'(re2_re1_low + im2_im1_low);
-      dot_high_q   <= re2_re1_high + im2_im1_high;
+      for (int unsigned t = 0; t < TERMS; t++) begin
+        cross_low_q[t]  <= pair_low_t'(im2_re1_low[t] - re2_im1_low[t] + CROSS_LOW_BIAS);
+        cross_high_q[t] <= im2_re1_high[t] - re2_im1_high[t] - CROSS_HIGH_BIAS;
+        dot_low_q[t]    <= pair_low_t'(re2_re1_low[t] + im2_im1_low[t]);
+        dot_high_q[t]   <= re2_re1_high[t] + im2_im1_high[t];
+      end
+    end
+  end
+
+  // Term sums
+  always_comb begin
+    for (int unsigned t = 0; t < TERMS; t++) begin
+      cross_low_terms[t]  = total_t'(cross_low_q[t]);
+      cross_high_terms[t] = unsigned'(TOTAL_W'(cross_high_q[t]));
+      dot_low_terms[t]    = total_t'(dot_low_q[t]);
+      dot_high_terms[t]   = unsigned'(TOTAL_W'(dot_high_q[t]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sums_valid_q) begin
+      cross_low_total_q  <= total_low_t'(term_sum(cross_low_terms));
+      cross_high_total_q <= signed'(TOTAL_HIGH_W'(term_sum(cross_high_terms)));
+      dot_low_total_q    <= total_low_t'(term_sum(dot_low_terms));
+      dot_high_total_q   <= signed'(TOTAL_HIGH_W'(term_sum(dot_high_terms)));
     end
   end
 
   // Sums
-  always_ff @(posedge clk) begin
-    if (sums_valid_q) begin
-      cross_sum <= join_sums(cross_high_q, cross_low_q);
-      dot_sum   <= join_sums(dot_high_q, dot_low_q);
-    end
-  end
+  assign cross_sum = join_sums(cross_high_total_q, cross_low_total_q);
+  assign dot_sum   = join_sums(dot_high_total_q, dot_low_total_q);
 
 endmodule

@@ -1,9 +1,9 @@
 // Back end of the integration pipeline: FLL piece products (X), partial
-// products (Y), full products (Z, which also reads the channel's state), the
-// sum of the three FLL terms and the registered state (E), accumulation into
-// the channel's sums (F), and write-back with the record pushes (W). These
-// stages never stall, so an operation handed over by the lookup stage writes
-// back exactly six cycles later.
+// products (Y), full products and the channel's state read (Z), the sums of
+// the FLL terms, the state masked to the base of the add and the wiped
+// addends (E), accumulation into the channel's sums (F), and write-back with
+// the record pushes (W). These stages never stall, so an operation handed
+// over by the lookup stage writes back exactly six cycles later.
 module lnt_dump_sum
   import lnt_pkg::*;
 #(
@@ -63,6 +63,12 @@ module lnt_dump_sum
   localparam int unsigned FRAME_LAST = EPOCHS_PER_FRAME - 1;
   localparam logic [EPOCH_W:0] SPAN_MAX = 16'd30;
   localparam logic signed [FLL_W-1:0] FLL_ZERO = '0;
+  localparam int unsigned FLL_BLOCK_W = 16;
+  localparam int unsigned FLL_BLOCKS = FLL_W / FLL_BLOCK_W;
+
+  if (FLL_W % FLL_BLOCK_W != 0) begin : g_block_check
+    $error("lnt_dump_sum needs FLL_W to be a whole number of FLL blocks");
+  end
 
   typedef logic [INTG_W-1:0] word_t;
   typedef acc_t [NUM_CORRELATORS-1:0] acc_array_t;
@@ -140,11 +146,19 @@ module lnt_dump_sum
 
   logic f_valid;
   tag_t f_tag;
+  // The FLL and symbol load flags are used up in stage E
+  /* verilator lint_off UNUSEDSIGNAL */
   flags_t f_flags;
+  /* verilator lint_on UNUSEDSIGNAL */
   word_t [NUM_CORRELATORS-1:0] f_add_i;
   word_t [NUM_CORRELATORS-1:0] f_add_q;
   logic [NUM_CORRELATORS-1:0] f_negate;
-  state_t f_state;
+  word_t f_sym_add_i;
+  word_t f_sym_add_q;
+  logic f_sym_carry;
+  logic signed [FLL_W-1:0] f_fll_cross;
+  logic signed [FLL_W-1:0] f_fll_dot;
+  state_t f_base;
 
   logic w_valid;
   (* keep *) logic w_write;
@@ -267,45 +281,32 @@ module lnt_dump_sum
   end
 
   //--------------------------------------------------------------------------
-  // Stage E: sum of the FLL terms, wipe signs, registered state
+  // Stage E: sums of the FLL terms, wipe signs, base of the add
 
-  typedef logic signed [FLL_W-1:0] fll_sum_t;
-
-  fll_sum_t [FLL_TERMS-1:0] e_cross;
-  fll_sum_t [FLL_TERMS-1:0] e_dot;
-  fll_sum_t e_cross_sum;
-  fll_sum_t e_dot_sum;
-  fll_sum_t f_cross_sum;
-  fll_sum_t f_dot_sum;
+  logic signed [FLL_W-1:0] e_cross_sum;
+  logic signed [FLL_W-1:0] e_dot_sum;
   state_t state_read;
+  state_t e_base;
   logic [NUM_CORRELATORS-1:0] e_negate;
+  word_t [NUM_CORRELATORS-1:0] e_add_i;
+  word_t [NUM_CORRELATORS-1:0] e_add_q;
 
-  for (genvar t = 0; t < FLL_TERMS; t++) begin : g_fll
-    lnt_dump_fll #(
-        .PROMPT_W(PROMPT_W)
-    ) u_fll (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .start    (op_valid && op_fll_product && !op_init),
-        .h1_re    (signed'(op_h1_re[t])),
-        .h1_im    (signed'(op_h1_im[t])),
-        .h1_re_dot(signed'(op_h1_re_dot[t])),
-        .h1_im_dot(signed'(op_h1_im_dot[t])),
-        .h2_re    (signed'(op_h2_re[t])),
-        .h2_im    (signed'(op_h2_im[t])),
-        .cross_sum(e_cross[t]),
-        .dot_sum  (e_dot[t])
-    );
-  end
-
-  always_comb begin
-    e_cross_sum = FLL_ZERO;
-    e_dot_sum = FLL_ZERO;
-    for (int unsigned t = 0; t < FLL_TERMS; t++) begin
-      e_cross_sum = e_cross_sum + e_cross[t];
-      e_dot_sum = e_dot_sum + e_dot[t];
-    end
-  end
+  lnt_dump_fll #(
+      .PROMPT_W(PROMPT_W),
+      .TERMS   (FLL_TERMS)
+  ) u_fll (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (op_valid && op_fll_product && !op_init),
+      .h1_re    (op_h1_re),
+      .h1_im    (op_h1_im),
+      .h1_re_dot(op_h1_re_dot),
+      .h1_im_dot(op_h1_im_dot),
+      .h2_re    (op_h2_re),
+      .h2_im    (op_h2_im),
+      .cross_sum(e_cross_sum),
+      .dot_sum  (e_dot_sum)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -337,6 +338,14 @@ module lnt_dump_sum
     e_negate[CORR_BOC6_P] = e_sec_negate;
   end
 
+  // A wiped sum is added as its ones' complement plus a carry
+  always_comb begin
+    for (int unsigned k = 0; k < NUM_CORRELATORS; k++) begin
+      e_add_i[k] = unsigned'(intg_sum_t'(e_sum_i[k])) ^ {INTG_W{e_negate[k]}};
+      e_add_q[k] = unsigned'(intg_sum_t'(e_sum_q[k])) ^ {INTG_W{e_negate[k]}};
+    end
+  end
+
   // The state is read a stage early and registered before the add, because
   // the macro's read, its row select and a word add do not fit in one cycle.
   // The channel's previous operation has written back by then, since a
@@ -355,6 +364,22 @@ module lnt_dump_sum
       .rd_data  (state_read)
   );
 
+  // The state is masked to the base of the add here, so the adds of stage F
+  // start from flops and not from the fanout of the flags. Symbols run apart
+  // from the integration, so they keep their own start.
+  always_comb begin
+    e_base = '0;
+    if (!e_tag.init && !e_flags.fresh) begin
+      e_base = state_read;
+    end
+    e_base.sym_i = '0;
+    e_base.sym_q = '0;
+    if (!e_tag.init && !e_flags.sym_load) begin
+      e_base.sym_i = state_read.sym_i;
+      e_base.sym_q = state_read.sym_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       f_valid <= 1'b0;
@@ -363,62 +388,76 @@ module lnt_dump_sum
     end
   end
 
-  // A wiped sum is added as its ones' complement plus a carry
   always_ff @(posedge clk) begin
     if (e_valid) begin
       f_tag <= e_tag;
       f_flags <= e_flags;
-      f_cross_sum <= e_cross_sum;
-      f_dot_sum <= e_dot_sum;
+      f_fll_cross <= e_flags.fll_product ? e_cross_sum : FLL_ZERO;
+      f_fll_dot <= e_flags.fll_product ? e_dot_sum : FLL_ZERO;
       f_negate <= e_negate;
-      f_state <= state_read;
-      for (int unsigned k = 0; k < NUM_CORRELATORS; k++) begin
-        f_add_i[k] <= unsigned'(intg_sum_t'(e_sum_i[k])) ^ {INTG_W{e_negate[k]}};
-        f_add_q[k] <= unsigned'(intg_sum_t'(e_sum_q[k])) ^ {INTG_W{e_negate[k]}};
-      end
+      f_add_i <= e_add_i;
+      f_add_q <= e_add_q;
+      f_sym_add_i <= e_flags.sym_kind ? e_add_i[CORR_DATA_P] : e_add_i[CORR_B1I_P];
+      f_sym_add_q <= e_flags.sym_kind ? e_add_q[CORR_DATA_P] : e_add_q[CORR_B1I_P];
+      f_sym_carry <= e_flags.sym_kind ? e_negate[CORR_DATA_P] : e_negate[CORR_B1I_P];
+      f_base <= e_base;
     end
   end
 
   //--------------------------------------------------------------------------
   // Stage F: accumulation
 
-  state_t f_base;
   state_t f_next;
-  word_t f_sym_add_i;
-  word_t f_sym_add_q;
-  logic f_sym_carry;
   logic [EPOCH_W:0] f_span;
   logic [EPOCH_W:0] f_span_wrapped;
 
-  // Symbols run apart from the integration, so they keep their own start
-  always_comb begin
-    f_base = '0;
-    if (!f_tag.init && !f_flags.fresh) begin
-      f_base = f_state;
-    end
-    f_base.sym_i = '0;
-    f_base.sym_q = '0;
-    if (!f_tag.init && !f_flags.sym_load) begin
-      f_base.sym_i = f_state.sym_i;
-      f_base.sym_q = f_state.sym_q;
-    end
-  end
+  // The carry of a wiped sum enters below the low bit of one two-operand add
+  function automatic word_t add_with_carry(word_t base, word_t addend, logic carry);
+    return word_t'(({base, 1'b1} + {addend, carry}) >> 1);
+  endfunction
 
-  assign f_sym_add_i = f_flags.sym_kind ? f_add_i[CORR_DATA_P] : f_add_i[CORR_B1I_P];
-  assign f_sym_add_q = f_flags.sym_kind ? f_add_q[CORR_DATA_P] : f_add_q[CORR_B1I_P];
-  assign f_sym_carry = f_flags.sym_kind ? f_negate[CORR_DATA_P] : f_negate[CORR_B1I_P];
+  // The FLL sums add in blocks, each block formed with and without a carry in
+  // and selected by the carry of the blocks below, so the accumulation holds
+  // no carry chain longer than FLL_BLOCK_W + 1 bits
+  typedef logic [FLL_BLOCK_W-1:0] fll_block_t;
+
+  function automatic logic signed [FLL_W-1:0] add_fll(logic [FLL_W-1:0] base,
+                                                      logic [FLL_W-1:0] addend);
+    logic [FLL_W-1:0] sum;
+    logic [FLL_BLOCK_W:0] block_sum;
+    logic [FLL_BLOCK_W:0] block_sum_carry;
+    fll_block_t base_block;
+    fll_block_t addend_block;
+    logic carry;
+    carry = 1'b0;
+    for (int unsigned b = 0; b < FLL_BLOCKS; b++) begin
+      base_block = base[b*FLL_BLOCK_W+:FLL_BLOCK_W];
+      addend_block = addend[b*FLL_BLOCK_W+:FLL_BLOCK_W];
+      block_sum = {1'b0, base_block} + {1'b0, addend_block};
+      block_sum_carry = (FLL_BLOCK_W + 1)'(({1'b0, base_block, 1'b1} +
+                                            {1'b0, addend_block, 1'b1}) >> 1);
+      if (carry) begin
+        block_sum = block_sum_carry;
+      end
+      sum[b*FLL_BLOCK_W+:FLL_BLOCK_W] = block_sum[FLL_BLOCK_W-1:0];
+      carry = block_sum[FLL_BLOCK_W];
+    end
+    return signed'(sum);
+  endfunction
 
   always_comb begin
     f_next = '0;
     if (!f_tag.init) begin
       for (int unsigned k = 0; k < NUM_CORRELATORS; k++) begin
-        f_next.sum_i[k] = signed'(unsigned'(f_base.sum_i[k]) + f_add_i[k] + word_t'(f_negate[k]));
-        f_next.sum_q[k] = signed'(unsigned'(f_base.sum_q[k]) + f_add_q[k] + word_t'(f_negate[k]));
+        f_next.sum_i[k] =
+            signed'(add_with_carry(unsigned'(f_base.sum_i[k]), f_add_i[k], f_negate[k]));
+        f_next.sum_q[k] =
+            signed'(add_with_carry(unsigned'(f_base.sum_q[k]), f_add_q[k], f_negate[k]));
       end
-      f_next.fll_cross = f_base.fll_cross + (f_flags.fll_product ? f_cross_sum : FLL_ZERO);
-      f_next.fll_dot = f_base.fll_dot + (f_flags.fll_product ? f_dot_sum : FLL_ZERO);
-      f_next.sym_i = signed'(unsigned'(f_base.sym_i) + f_sym_add_i + word_t'(f_sym_carry));
-      f_next.sym_q = signed'(unsigned'(f_base.sym_q) + f_sym_add_q + word_t'(f_sym_carry));
+      f_next.fll_cross = add_fll(unsigned'(f_base.fll_cross), unsigned'(f_fll_cross));
+      f_next.fll_dot = add_fll(unsigned'(f_base.fll_dot), unsigned'(f_fll_dot));
+      f_next.sym_i = signed'(add_with_carry(unsigned'(f_base.sym_i), f_sym_add_i, f_sym_carry));
+      f_next.sym_q = signed'(add_with_carry(unsigned'(f_base.sym_q), f_sym_add_q, f_sym_carry));
       f_next.start_epoch = f_flags.fresh ? f_tag.epoch : f_base.start_epoch;
       f_next.underrun = f_base.underrun || f_tag.underrun;
       f_next.lost = f_base.lost || f_flags.lost;
