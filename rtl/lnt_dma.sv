@@ -60,7 +60,9 @@ module lnt_dma
   ring_ptr_t [NUM_RINGS-1:0] ring_size;
   ring_ptr_t [NUM_RINGS-1:0] ring_rptr;
   ring_ptr_t [NUM_RINGS-1:0] ring_thresh;
-  axi_cfg_t axi_cfg;
+  logic [CACHE_W-1:0] axi_cache;
+  logic [PROT_W-1:0] axi_prot;
+  beats_t burst_limit;
   logic [NUM_RINGS-1:0] enable_rise;
   logic [NUM_RINGS-1:0] err_clear;
   logic [NUM_RINGS-1:0] full_clear;
@@ -122,7 +124,9 @@ module lnt_dma
       .ring_size  (ring_size),
       .ring_rptr  (ring_rptr),
       .ring_thresh(ring_thresh),
-      .axi_cfg    (axi_cfg),
+      .axi_cache  (axi_cache),
+      .axi_prot   (axi_prot),
+      .burst_limit(burst_limit),
       .enable_rise(enable_rise),
       .err_clear  (err_clear),
       .full_clear (full_clear),
@@ -188,7 +192,9 @@ module lnt_dma
       .alloc_ptr    (alloc_ptr),
       .ring_stopped (ring_err),
       .track_full   (track_full),
-      .axi_cfg      (axi_cfg),
+      .burst_limit  (burst_limit),
+      .axi_cache    (axi_cache),
+      .axi_prot     (axi_prot),
       .sample       (sample),
       .drop         (drop),
       .burst_push   (burst_push),

@@ -23,7 +23,9 @@ module lnt_dma_plan
     input ring_ptr_t [NUM_RINGS-1:0] alloc_ptr,
     input logic      [NUM_RINGS-1:0] ring_stopped,
     input logic      [NUM_RINGS-1:0] track_full,
-    input axi_cfg_t                  axi_cfg,
+    input beats_t                    burst_limit,
+    input logic      [  CACHE_W-1:0] axi_cache,
+    input logic      [   PROT_W-1:0] axi_prot,
 
     // Ring bookkeeping
     output logic      [NUM_RINGS-1:0] sample,
@@ -45,6 +47,10 @@ module lnt_dma_plan
   localparam int unsigned PAGE_W = ADDR_W - BOUNDARY_LOG2;
   localparam int unsigned START_W = RING_PTR_W + WORD_BYTES_LOG2;
   localparam int unsigned START_HIGH_W = ADDR_W - START_W;
+
+  if ((MAX_BEATS != (1 << (BEATS_W - 1))) || (BOUNDARY_WORDS < MAX_BEATS)) begin : g_beats_check
+    $error("lnt_dma_plan needs MAX_BEATS to be the top bit of beats_t");
+  end
 
   typedef logic signed [RING_PTR_W+1:0] ring_diff_t;
 
@@ -82,10 +88,13 @@ module lnt_dma_plan
   addr_t start_addr;
 
   // Burst cut
-  beats_t limit_beats;
-  logic [BOUNDARY_W-1:0] to_boundary;
+  logic [BOUNDARY_W-2:0] page_offset;
+  logic near_boundary;
+  beats_t remaining_beats;
   beats_t end_beats;
   beats_t boundary_beats;
+  beats_t length_beats;
+  beats_t room_beats;
   beats_t beats;
   logic wrap;
   logic last;
@@ -93,6 +102,9 @@ module lnt_dma_plan
   logic [BOUNDARY_W-1:0] offset_sum;
   logic [PAGE_W-1:0] page_next;
   addr_t burst_addr;
+  logic [BEATS_W:0] ptr_low;
+  logic [RING_PTR_W-BEATS_W-1:0] ptr_high_next;
+  ring_ptr_t ptr_next;
   logic [BEATS_W:0] to_end_low;
   logic [RING_PTR_W-BEATS_W-1:0] to_end_high_less;
   ring_ptr_t to_end_left;
@@ -133,23 +145,29 @@ module lnt_dma_plan
   assign drop_go = (state_q == PLAN_DECIDE) && !keep && !w_full;
 
   // Stage BURST
-  assign limit_beats = beats_t'(axi_cfg.max_len) + 1'b1;
-  assign to_boundary = BOUNDARY_W'(BOUNDARY_WORDS) -
-      BOUNDARY_W'(addr_q[BOUNDARY_LOG2-1:WORD_BYTES_LOG2]);
+  // The 4 KB boundary limits a burst only in the last MAX_BEATS words of a
+  // page, where the low bits of the page offset give the distance, so no
+  // subtract over the whole offset is needed.
+  assign page_offset = addr_q[BOUNDARY_LOG2-1:WORD_BYTES_LOG2];
+  assign near_boundary = &page_offset[BOUNDARY_W-2:BEATS_W-1];
+  assign boundary_beats = near_boundary ?
+      beats_t'(MAX_BEATS) - beats_t'(page_offset[BEATS_W-2:0]) : beats_t'(MAX_BEATS);
   assign end_beats = (to_end_q > RING_PTR_W'(MAX_BEATS)) ? beats_t'(MAX_BEATS) : beats_t'(to_end_q);
-  assign boundary_beats = (to_boundary > BOUNDARY_W'(MAX_BEATS)) ? beats_t'(MAX_BEATS) :
-      beats_t'(to_boundary);
+  assign remaining_beats = beats_t'(remaining_q);
 
+  // The shortest of the four lengths, taken in pairs
   always_comb begin
-    beats = beats_t'(remaining_q);
-    if (limit_beats < beats) begin
-      beats = limit_beats;
+    length_beats = remaining_beats;
+    if (burst_limit < remaining_beats) begin
+      length_beats = burst_limit;
     end
-    if (end_beats < beats) begin
-      beats = end_beats;
+    room_beats = end_beats;
+    if (boundary_beats < end_beats) begin
+      room_beats = boundary_beats;
     end
-    if (boundary_beats < beats) begin
-      beats = boundary_beats;
+    beats = length_beats;
+    if (room_beats < length_beats) begin
+      beats = room_beats;
     end
   end
 
@@ -170,6 +188,13 @@ module lnt_dma_plan
   assign to_end_high_less = to_end_q[RING_PTR_W-1:BEATS_W] - 1'b1;
   assign to_end_left = {
     to_end_low[BEATS_W] ? to_end_high_less : to_end_q[RING_PTR_W-1:BEATS_W], to_end_low[BEATS_W-1:0]
+  };
+
+  // Offset after the burst, split the same way
+  assign ptr_low = {1'b0, ptr_q[BEATS_W-1:0]} + {1'b0, beats};
+  assign ptr_high_next = ptr_q[RING_PTR_W-1:BEATS_W] + 1'b1;
+  assign ptr_next = {
+    ptr_low[BEATS_W] ? ptr_high_next : ptr_q[RING_PTR_W-1:BEATS_W], ptr_low[BEATS_W-1:0]
   };
 
   assign wrap = to_end_q == RING_PTR_W'(beats);
@@ -233,7 +258,7 @@ module lnt_dma_plan
         to_end_q <= size_q;
         addr_q <= base_q;
       end else begin
-        ptr_q <= ptr_q + RING_PTR_W'(beats);
+        ptr_q <= ptr_next;
         to_end_q <= to_end_left;
         addr_q <= burst_addr;
       end
@@ -251,15 +276,15 @@ module lnt_dma_plan
   end
 
   assign burst_end = last;
-  assign burst_end_ptr = wrap ? '0 : ptr_q + RING_PTR_W'(beats);
+  assign burst_end_ptr = wrap ? '0 : ptr_next;
 
   assign aw_push = burst_go;
   assign aw_cmd = aw_cmd_t'{
           ring: ring_q,
           addr: addr_q,
           len: AXI_LEN_FIELD_W'(beats - 1'b1),
-          cache: axi_cfg.cache,
-          prot: axi_cfg.prot
+          cache: axi_cache,
+          prot: axi_prot
       };
 
   assign w_push = burst_go || drop_go;

@@ -15,7 +15,9 @@ module lnt_dma_regs
     output ring_ptr_t [NUM_RINGS-1:0] ring_size,
     output ring_ptr_t [NUM_RINGS-1:0] ring_rptr,
     output ring_ptr_t [NUM_RINGS-1:0] ring_thresh,
-    output axi_cfg_t                  axi_cfg,
+    output logic      [  CACHE_W-1:0] axi_cache,
+    output logic      [   PROT_W-1:0] axi_prot,
+    output beats_t                    burst_limit,
 
     // Writes that act on ring state, pulses in the cycle of the write
     output logic [NUM_RINGS-1:0] enable_rise,
@@ -76,6 +78,8 @@ module lnt_dma_regs
     logic [PROT_W-1:0] prot;
     logic [CACHE_W-1:0] cache;
   } axi_cfg_reg_t;
+
+  axi_cfg_t axi_cfg;
 
   logic [WINDOW_W-1:0] offset;
   logic hit_ring;
@@ -192,18 +196,24 @@ module lnt_dma_regs
   // Any write restarts the peak level
   assign peak_clear = write_ok && hit_fifo_peak;
 
-  // AXI settings
+  // AXI settings. The burst length limit MAX_LEN + 1 is written beside them,
+  // so the planner's burst cut does not begin with an increment.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       axi_cfg <= AXI_CFG_RESET;
+      burst_limit <= beats_t'(AXI_CFG_RESET.max_len) + 1'b1;
     end else if (write_ok && hit_axi_cfg) begin
       axi_cfg <= axi_cfg_t'{
           max_len: reg_bus.req_wdata[AXI_MAX_LEN_LSB+:AXI_LEN_FIELD_W],
           prot: reg_bus.req_wdata[AXI_PROT_LSB+:PROT_W],
           cache: reg_bus.req_wdata[AXI_CACHE_LSB+:CACHE_W]
       };
+      burst_limit <= beats_t'(reg_bus.req_wdata[AXI_MAX_LEN_LSB+:AXI_LEN_FIELD_W]) + 1'b1;
     end
   end
+
+  assign axi_cache = axi_cfg.cache;
+  assign axi_prot = axi_cfg.prot;
 
   // Read data
   assign read_axi_cfg = axi_cfg_reg_t'{

@@ -60,6 +60,12 @@ module lnt_meas_delay
   logic signed [ADJUST_W-1:0] adjust_3;
   logic [FRAC_W-1:0] sub_delay_3;
 
+  logic [ADJUST_W:0] adjust_low;
+  logic [WHOLE_W-ADJUST_W-1:0] ticks_high;
+  logic [WHOLE_W-ADJUST_W-1:0] ticks_high_up;
+  logic [WHOLE_W-ADJUST_W-1:0] ticks_high_down;
+  logic [WHOLE_W-ADJUST_W-1:0] whole_high;
+
   logic signed [WHOLE_W-1:0] whole_4;
   logic [FRAC_W-1:0] sub_delay_4;
 
@@ -129,9 +135,26 @@ module lnt_meas_delay
   end
 
   // Stage 4: rounded integer w, from -1 to the frame length
+  // The adjustment is added to the low bits alone. Its carry and sign then
+  // pick the high bits, their increment or their decrement, so no carry runs
+  // the full width behind the small adder.
+  assign adjust_low = {1'b0, ticks_ts_3[ADJUST_W-1:0]} + {1'b0, adjust_3};
+  assign ticks_high = ticks_ts_3[WHOLE_W-1:ADJUST_W];
+  assign ticks_high_up = ticks_high + 1'b1;
+  assign ticks_high_down = ticks_high - 1'b1;
+
+  always_comb begin
+    whole_high = ticks_high;
+    if (adjust_low[ADJUST_W] && !adjust_3[ADJUST_W-1]) begin
+      whole_high = ticks_high_up;
+    end else if (!adjust_low[ADJUST_W] && adjust_3[ADJUST_W-1]) begin
+      whole_high = ticks_high_down;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      whole_4 <= ticks_ts_3 + WHOLE_W'(adjust_3);
+      whole_4 <= $signed({whole_high, adjust_low[ADJUST_W-1:0]});
       sub_delay_4 <= sub_delay_3;
     end
   end

@@ -16,7 +16,7 @@ bind lnt_dma lnt_dma_cov u_dma_cov (
     .last       (u_plan.last),
     .wrap       (u_plan.wrap),
     .at_boundary(u_plan.boundary_beats == u_plan.beats),
-    .at_limit   (u_plan.limit_beats == u_plan.beats),
+    .at_limit   (u_plan.burst_limit == u_plan.beats),
     .drop_go    (u_plan.drop_go),
     .room       (u_plan.room),
     .in_range   (u_plan.in_range_q),

@@ -48,6 +48,7 @@ module lnt_dma_chk
     input addr_t     [      NUM_RINGS-1:0] ring_base,
     input ring_ptr_t [      NUM_RINGS-1:0] ring_size,
     input logic      [AXI_LEN_FIELD_W-1:0] max_len,
+    input beats_t                          beat_limit,
     input logic                            aw_push,
     input ring_t                           aw_ring,
     input addr_t                           aw_addr,
@@ -207,6 +208,10 @@ module lnt_dma_chk
 
   a_burst_limit :
   assert property (disable iff (!rst_n) aw_push |-> aw_len <= max_len);
+
+  // The planner cuts at the limit kept beside DMA_AXI_CFG
+  a_limit_value :
+  assert property (disable iff (!rst_n) beat_limit == beats_t'(max_len) + 1'b1);
 
   a_burst_in_ring :
   assert property (disable iff (!rst_n) aw_push |->
