@@ -1,9 +1,10 @@
 // Multiply-accumulate datapath of the loop and its register file. A 32 x 32
 // product is built from eight 17 x 9 products, joined into four 17 x 17
-// partial products, then summed over two stages and shifted. The addend and
-// rounding constant are added in two 32-bit halves, the low half one cycle
-// before the high half, so an addend read by the next step is always up to
-// date; only the multiplier operands need the scoreboard.
+// partial products, then summed over two stages and shifted. Each 17 x 9
+// product is written as the sum of its nine rows. The addend and rounding
+// constant are added in two 32-bit halves, the low half one cycle before the
+// high half, so an addend read by the next step is always up to date; only the
+// multiplier operands need the scoreboard.
 module lnt_loop_mac
   import lnt_loop_pkg::*;
 (
@@ -39,9 +40,6 @@ module lnt_loop_mac
   localparam int unsigned STAGE_SHIFT = 4;
   localparam int unsigned STAGE_LOW = 5;
   localparam int unsigned STAGE_HIGH = 6;
-
-  localparam logic [WORD_W-1:0] HALF_CONST = 32'h8000_0000;
-  localparam logic [WORD_W-1:0] HALF_DOWN_CONST = 32'h7FFF_FFFF;
 
   // Control that travels with an operation
   typedef struct packed {
@@ -100,18 +98,39 @@ module lnt_loop_mac
   logic [STATE_W-1:0] shifted_q;
 
   // Low and high adds
-  logic [WORD_W-1:0] round_const;
-  logic [WORD_W-1:0] x_lo;
+  logic round_half_q;
+  logic round_down_q;
+  logic [WORD_W+CARRY_W-1:0] low_addend;
+  logic [WORD_W+CARRY_W-1:0] low_complement;
   logic [WORD_W-1:0] x_lo_q;
-  logic [WORD_W-1:0] low_word;
+  logic forward_low;
+  logic forward_zero;
   logic [WORD_W+CARRY_W-1:0] add_lo;
   logic [CARRY_W-1:0] add_carry_q;
   logic [WORD_W-1:0] shifted_hi_q;
   logic [WORD_W-1:0] x_hi;
   logic [WORD_W-1:0] x_hi_q;
   logic [WORD_W-1:0] add_hi;
-  logic [NUM_REGS-1:0] low_dst_q;
+  logic [NUM_REGS-1:0] low_write_q;
+  logic [NUM_REGS-1:0] low_clear_q;
   logic [NUM_REGS-1:0] high_dst_q;
+
+  // Product of a half of a and a byte of b, as the sum of the rows of the byte
+  // with the top row subtracted. The rows are written out because synthesis
+  // builds the plain product around a recoder that takes most of the cycle.
+  function automatic logic signed [SUB_W-1:0] piece_product(input logic signed [PART_W-1:0] half,
+                                                            input logic signed [PIECE_W-1:0] piece);
+    logic [PIECE_W-1:0][SUB_W-1:0] rows;
+    logic [SUB_W-1:0] sum;
+    for (int unsigned j = 0; j < PIECE_W; j++) begin
+      rows[j] = {SUB_W{piece[j]}} & (unsigned'(SUB_W'(half)) << j);
+    end
+    sum = '0;
+    for (int unsigned j = 0; j < PIECE_W - 1; j++) begin
+      sum = sum + rows[j];
+    end
+    return signed'(sum - rows[PIECE_W-1]);
+  endfunction
 
   // Valid and control
   always_ff @(posedge clk) begin
@@ -147,14 +166,14 @@ module lnt_loop_mac
 
   // Byte products
   always_ff @(posedge clk) begin
-    s_lo0_q <= SUB_W'(a_lo_q) * SUB_W'(b_0_q);
-    s_lo1_q <= SUB_W'(a_lo_q) * SUB_W'(b_1_q);
-    s_lo2_q <= SUB_W'(a_lo_q) * SUB_W'(b_2_q);
-    s_lo3_q <= SUB_W'(a_lo_q) * SUB_W'(b_3_q);
-    s_hi0_q <= SUB_W'(a_hi_q) * SUB_W'(b_0_q);
-    s_hi1_q <= SUB_W'(a_hi_q) * SUB_W'(b_1_q);
-    s_hi2_q <= SUB_W'(a_hi_q) * SUB_W'(b_2_q);
-    s_hi3_q <= SUB_W'(a_hi_q) * SUB_W'(b_3_q);
+    s_lo0_q <= piece_product(a_lo_q, b_0_q);
+    s_lo1_q <= piece_product(a_lo_q, b_1_q);
+    s_lo2_q <= piece_product(a_lo_q, b_2_q);
+    s_lo3_q <= piece_product(a_lo_q, b_3_q);
+    s_hi0_q <= piece_product(a_hi_q, b_0_q);
+    s_hi1_q <= piece_product(a_hi_q, b_1_q);
+    s_hi2_q <= piece_product(a_hi_q, b_2_q);
+    s_hi3_q <= piece_product(a_hi_q, b_3_q);
   end
 
   // Partial products; only the low 32 bits of the outer two reach the product
@@ -197,14 +216,16 @@ module lnt_loop_mac
   end
 
   // Addends, read a stage ahead. The step in the add stage may be writing the
-  // register this very cycle, so its result is forwarded.
-  assign low_word = (ctl_q[STAGE_LOW].result == RESULT_WORD) ? '0 : add_lo[WORD_W-1:0];
+  // register this very cycle, so its result is forwarded. A word result writes
+  // a zero low half, which is selected beside the sum rather than after it.
+  assign forward_low  = valid_q[STAGE_LOW] && (ctl_q[STAGE_LOW].dst == ctl_q[STAGE_SHIFT].x_reg);
+  assign forward_zero = forward_low && (ctl_q[STAGE_LOW].result == RESULT_WORD);
 
   always_ff @(posedge clk) begin
-    if (!ctl_q[STAGE_SHIFT].x_en) begin
+    if (!ctl_q[STAGE_SHIFT].x_en || forward_zero) begin
       x_lo_q <= '0;
-    end else if (valid_q[STAGE_LOW] && (ctl_q[STAGE_LOW].dst == ctl_q[STAGE_SHIFT].x_reg)) begin
-      x_lo_q <= low_word;
+    end else if (forward_low) begin
+      x_lo_q <= add_lo[WORD_W-1:0];
     end else begin
       x_lo_q <= regs_q[ctl_q[STAGE_SHIFT].x_reg][WORD_W-1:0];
     end
@@ -220,28 +241,41 @@ module lnt_loop_mac
   // Write strobes of the register file, decoded a stage ahead
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      low_dst_q  <= '0;
-      high_dst_q <= '0;
+      low_write_q <= '0;
+      low_clear_q <= '0;
+      high_dst_q  <= '0;
     end else begin
       for (int unsigned r = 0; r < NUM_REGS; r++) begin
-        low_dst_q[r]  <= valid_q[STAGE_SHIFT] && (ctl_q[STAGE_SHIFT].dst == reg_e'(r));
+        low_write_q[r] <= valid_q[STAGE_SHIFT] && (ctl_q[STAGE_SHIFT].dst == reg_e'(r)) &&
+            (ctl_q[STAGE_SHIFT].result != RESULT_WORD);
+        low_clear_q[r] <= valid_q[STAGE_SHIFT] && (ctl_q[STAGE_SHIFT].dst == reg_e'(r)) &&
+            (ctl_q[STAGE_SHIFT].result == RESULT_WORD);
         high_dst_q[r] <= valid_q[STAGE_LOW] && (ctl_q[STAGE_LOW].dst == reg_e'(r));
       end
     end
   end
 
-  // Low half with the addend and the rounding constant
-  always_comb begin
-    case (ctl_q[STAGE_LOW].round)
-      ROUND_HALF: round_const = HALF_CONST;
-      ROUND_HALF_DOWN: round_const = HALF_DOWN_CONST;
-      default: round_const = '0;
-    endcase
+  // Rounding, decoded a stage ahead. The constant is 2^31 for ROUND_HALF and
+  // 2^31 - 1 for ROUND_HALF_DOWN.
+  always_ff @(posedge clk) begin
+    round_half_q <= (ctl_q[STAGE_SHIFT].round == ROUND_HALF) ||
+        (ctl_q[STAGE_SHIFT].round == ROUND_HALF_DOWN);
+    round_down_q <= ctl_q[STAGE_SHIFT].round == ROUND_HALF_DOWN;
   end
 
-  assign x_lo = x_lo_q;
-  assign add_lo = (WORD_W + CARRY_W)'(x_lo) + (WORD_W + CARRY_W)'(shifted_q[WORD_W-1:0]) +
-      (WORD_W + CARRY_W)'(round_const);
+  // Low half with the addend and the rounding constant. The 2^31 goes into the
+  // top bit of the shifted word. The -1 is taken as an extra carry into the sum
+  // of the complements, x + s - 1 = ~(~x + ~s + 2), which keeps the add at two
+  // operands over its whole carry chain.
+  assign low_addend = {
+    1'b0,
+    shifted_q[WORD_W-1] && round_half_q,
+    shifted_q[WORD_W-1] ^ round_half_q,
+    shifted_q[WORD_W-2:0]
+  };
+  assign low_complement = ~(WORD_W + CARRY_W)'(x_lo_q) + ~low_addend +
+      (WORD_W + CARRY_W)'({round_down_q, !round_down_q});
+  assign add_lo = ~low_complement;
 
   always_ff @(posedge clk) begin
     add_carry_q  <= add_lo[WORD_W+:CARRY_W];
@@ -262,8 +296,10 @@ module lnt_loop_mac
       regs_q[R_PS] <= load_ps;
     end else begin
       for (int unsigned r = 0; r < NUM_REGS; r++) begin
-        if (low_dst_q[r]) begin
-          regs_q[r][WORD_W-1:0] <= low_word;
+        if (low_write_q[r]) begin
+          regs_q[r][WORD_W-1:0] <= add_lo[WORD_W-1:0];
+        end else if (low_clear_q[r]) begin
+          regs_q[r][WORD_W-1:0] <= '0;
         end
         if (high_dst_q[r]) begin
           regs_q[r][STATE_W-1:WORD_W] <= add_hi;
