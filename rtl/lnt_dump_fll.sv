@@ -4,10 +4,10 @@
 // low part, and the parts of h1 once more into three pieces of at most 5 bits.
 // The first stage holds the products of at most 14 x 6 bits and the second
 // joins them into the products of the parts by weight. The third adds the
-// parts of the two products of cross and of dot into a low sum of weight 1 and
-// a high sum of weight 2^26, and the fourth adds the low sums and the high sums
-// of the terms. The output joins the two with the carry of the low total, so no
-// stage holds a full-width add.
+// parts of each product into a low sum of weight 1 and a high sum of weight
+// 2^26, and the low sums of the two products of cross and of dot. The fourth
+// adds the low sums and the high sums of the terms, and the output joins the
+// two with the carry of the low total, so no stage holds a full-width add.
 module lnt_dump_fll
   import lnt_pkg::*;
 #(
@@ -86,14 +86,18 @@ module lnt_dump_fll
 
   // The low sum of cross gets 2^(JOIN_SHIFT + 1) and its high sum -2, so
   // that both low sums are below 2^(JOIN_SHIFT + 2) and never negative, and
-  // their carry into the high sum is an unsigned 2-bit value
+  // their carry into the high sum is an unsigned 2-bit value. The high sums of
+  // the products are added in the term sums, two words a term and a constant
+  // word, where the -2 and the +1 of each negated word come to -1 a term.
   localparam low_sum_t CROSS_LOW_BIAS = low_sum_t'(1) <<< (JOIN_SHIFT + 1);
-  localparam high_sum_t CROSS_HIGH_BIAS = high_sum_t'(2);
+  localparam int unsigned SUM_TERMS = 2 * TERMS + 1;
 
   typedef logic [JOIN_SHIFT+CARRY_W-1:0] pair_low_t;
   typedef logic [TOTAL_LOW_W-1:0] total_low_t;
   typedef logic signed [TOTAL_HIGH_W-1:0] total_high_t;
   typedef logic [TOTAL_W-1:0] total_t;
+
+  localparam total_t CROSS_HIGH_BIAS = ~total_t'(TERMS - 1);
 
   // A part of the second operand, extended to CUT_W bits, gives unsigned
   // pieces and a signed top piece
@@ -170,7 +174,7 @@ module lnt_dump_fll
   // The terms are reduced to a sum and a carry word without carry chains, and
   // the two are added in halves with the upper half selected by the carry, so
   // the term sums hold no carry chain longer than TOTAL_HALF_W + 1 bits
-  function automatic total_t term_sum(total_t terms[TERMS]);
+  function automatic total_t term_sum(total_t terms[SUM_TERMS]);
     total_t sum;
     total_t carry;
     total_t term;
@@ -179,7 +183,7 @@ module lnt_dump_fll
     logic [TOTAL_W-TOTAL_HALF_W-1:0] top_carry;
     sum   = terms[0];
     carry = terms[1];
-    for (int unsigned t = 2; t < TERMS; t++) begin
+    for (int unsigned t = 2; t < SUM_TERMS; t++) begin
       term  = sum;
       sum   = term ^ carry ^ terms[t];
       carry = ((term & carry) | (term & terms[t]) | (carry & terms[t])) << 1;
@@ -233,14 +237,16 @@ module lnt_dump_fll
 
   logic        sums_valid_q;
   pair_low_t   cross_low_q        [TERMS];
-  high_sum_t   cross_high_q       [TERMS];
   pair_low_t   dot_low_q          [TERMS];
-  high_sum_t   dot_high_q         [TERMS];
+  high_sum_t   im2_re1_high_q     [TERMS];
+  high_sum_t   re2_im1_high_q     [TERMS];
+  high_sum_t   re2_re1_high_q     [TERMS];
+  high_sum_t   im2_im1_high_q     [TERMS];
 
-  total_t      cross_low_terms    [TERMS];
-  total_t      cross_high_terms   [TERMS];
-  total_t      dot_low_terms      [TERMS];
-  total_t      dot_high_terms     [TERMS];
+  total_t      cross_low_terms    [SUM_TERMS];
+  total_t      cross_high_terms   [SUM_TERMS];
+  total_t      dot_low_terms      [SUM_TERMS];
+  total_t      dot_high_terms     [SUM_TERMS];
 
   total_low_t  cross_low_total_q;
   total_high_t cross_high_total_q;
@@ -284,7 +290,7 @@ module lnt_dump_fll
     end
   end
 
-  // Low and high sums of each product, then of each pair
+  // Low and high sums of each product, and the low sums of each pair
   always_comb begin
     for (int unsigned t = 0; t < TERMS; t++) begin
       im2_re1_low[t]  = low_sum(im2_re1_q[t].low_low, im2_re1_q[t].middle[LOW_W-1:0]);
@@ -301,22 +307,31 @@ module lnt_dump_fll
   always_ff @(posedge clk) begin
     if (parts_valid_q) begin
       for (int unsigned t = 0; t < TERMS; t++) begin
-        cross_low_q[t]  <= pair_low_t'(im2_re1_low[t] - re2_im1_low[t] + CROSS_LOW_BIAS);
-        cross_high_q[t] <= im2_re1_high[t] - re2_im1_high[t] - CROSS_HIGH_BIAS;
-        dot_low_q[t]    <= pair_low_t'(re2_re1_low[t] + im2_im1_low[t]);
-        dot_high_q[t]   <= re2_re1_high[t] + im2_im1_high[t];
+        cross_low_q[t]    <= pair_low_t'(im2_re1_low[t] - re2_im1_low[t] + CROSS_LOW_BIAS);
+        dot_low_q[t]      <= pair_low_t'(re2_re1_low[t] + im2_im1_low[t]);
+        im2_re1_high_q[t] <= im2_re1_high[t];
+        re2_im1_high_q[t] <= re2_im1_high[t];
+        re2_re1_high_q[t] <= re2_re1_high[t];
+        im2_im1_high_q[t] <= im2_im1_high[t];
       end
     end
   end
 
-  // Term sums
+  // Term sums. The low sums take the unused words as zeros.
   always_comb begin
+    cross_low_terms  = '{default: '0};
+    dot_low_terms    = '{default: '0};
+    cross_high_terms = '{default: '0};
+    dot_high_terms   = '{default: '0};
     for (int unsigned t = 0; t < TERMS; t++) begin
-      cross_low_terms[t]  = total_t'(cross_low_q[t]);
-      cross_high_terms[t] = unsigned'(TOTAL_W'(cross_high_q[t]));
-      dot_low_terms[t]    = total_t'(dot_low_q[t]);
-      dot_high_terms[t]   = unsigned'(TOTAL_W'(dot_high_q[t]));
+      cross_low_terms[t]      = total_t'(cross_low_q[t]);
+      dot_low_terms[t]        = total_t'(dot_low_q[t]);
+      cross_high_terms[2*t]   = unsigned'(TOTAL_W'(im2_re1_high_q[t]));
+      cross_high_terms[2*t+1] = ~unsigned'(TOTAL_W'(re2_im1_high_q[t]));
+      dot_high_terms[2*t]     = unsigned'(TOTAL_W'(re2_re1_high_q[t]));
+      dot_high_terms[2*t+1]   = unsigned'(TOTAL_W'(im2_im1_high_q[t]));
     end
+    cross_high_terms[2*TERMS] = CROSS_HIGH_BIAS;
   end
 
   always_ff @(posedge clk) begin
