@@ -118,6 +118,9 @@ module lnt_chan_seq_ctrl
   logic [NUM_CHANNELS-1:0] cancel_q;
   logic [NUM_CHANNELS-1:0] cancel_next;
   logic [NUM_CHANNELS-1:0] detect_vector;
+  logic [NUM_CHANNELS-1:0] kept_tries_spent;
+  logic upd_tries_spent;
+  logic first_try_spent;
 
   // Update stage
   localparam int unsigned CHAN_BITS = $bits(chan_t);
@@ -132,6 +135,21 @@ module lnt_chan_seq_ctrl
   logic [DWELL_W-1:0] code_miss_sum;
   logic [DWELL_W-1:0] pll_miss_sum;
   logic [DWELL_W-1:0] sc_miss_sum;
+  logic [DEADLINE_W:0] pullin_need;
+  logic [DEADLINE_W:0] pll_deadline_need;
+  logic [DEADLINE_W:0] sc_deadline_need;
+  logic [DEADLINE_W:0] fallback_need;
+  logic [DWELL_W:0] pll_need;
+  logic [DWELL_W:0] sc_need;
+  logic [DWELL_W:0] loss_need;
+  logic dwell_pll_zero;
+  logic dwell_sc_zero;
+  logic loss_count_zero;
+  logic pll_held_done;
+  logic sc_held_done;
+  logic code_miss_done;
+  logic pll_miss_done;
+  logic sc_miss_done;
   logic in_pull_in;
   logic in_pll_lock;
   logic in_sc_enable;
@@ -165,6 +183,30 @@ module lnt_chan_seq_ctrl
     logic [DWELL_W:0] sum;
     sum = {1'b0, count} + (DWELL_W + 1)'(epochs);
     return sum[DWELL_W] ? '1 : sum[DWELL_W-1:0];
+  endfunction
+
+  // A saturating sum reaches a threshold of its own width exactly when the
+  // plain sum does, so the test count + epochs >= threshold is made as
+  // count >= threshold - epochs. The difference comes from registers and is
+  // formed while the record is read, which keeps the add off the decision.
+  function automatic logic [DEADLINE_W:0] deadline_need(logic [DEADLINE_W-1:0] threshold,
+                                                        logic [EPOCHS_W-1:0] epochs);
+    return {1'b0, threshold} - (DEADLINE_W + 1)'(epochs);
+  endfunction
+
+  function automatic logic [DWELL_W:0] count_need(logic [DWELL_W-1:0] threshold,
+                                                  logic [EPOCHS_W-1:0] epochs);
+    return {1'b0, threshold} - (DWELL_W + 1)'(epochs);
+  endfunction
+
+  // A negative need is met by every count
+  function automatic logic deadline_reached(logic [DEADLINE_W-1:0] count,
+                                            logic [DEADLINE_W:0] need);
+    return need[DEADLINE_W] || (count >= need[DEADLINE_W-1:0]);
+  endfunction
+
+  function automatic logic count_reached(logic [DWELL_W-1:0] count, logic [DWELL_W:0] need);
+    return need[DWELL_W] || (count >= need[DWELL_W-1:0]);
   endfunction
 
   function automatic chan_t restart_counts(chan_t entry);
@@ -241,24 +283,51 @@ module lnt_chan_seq_ctrl
   assign pll_miss_sum = upd_rec.pll_ok ? '0 : add_count(upd_chan.pll_miss, upd_rec.epochs);
   assign sc_miss_sum = upd_rec.sc_ok ? '0 : add_count(upd_chan.sc_miss, upd_rec.epochs);
 
+  // Thresholds less the record's epochs
+  assign pullin_need = deadline_need(DEADLINE_W'(dwell.dwell_pullin), upd_rec.epochs);
+  assign pll_deadline_need = deadline_need(dwell.pll_deadline, upd_rec.epochs);
+  assign sc_deadline_need = deadline_need(dwell.sc_deadline, upd_rec.epochs);
+  assign fallback_need = deadline_need(DEADLINE_W'(dwell.fallback_dwell), upd_rec.epochs);
+  assign pll_need = count_need(dwell.dwell_pll, upd_rec.epochs);
+  assign sc_need = count_need(dwell.dwell_sc, upd_rec.epochs);
+  assign loss_need = count_need(dwell.loss_count, upd_rec.epochs);
+  assign dwell_pll_zero = dwell.dwell_pll == '0;
+  assign dwell_sc_zero = dwell.dwell_sc == '0;
+  assign loss_count_zero = dwell.loss_count == '0;
+
+  // A count that the record clears meets only a zero threshold
+  assign pll_held_done = upd_rec.pll_ok ? count_reached(upd_chan.held, pll_need) : dwell_pll_zero;
+  assign sc_held_done = upd_rec.sc_ok ? count_reached(upd_chan.sc_held, sc_need) : dwell_sc_zero;
+  assign code_miss_done = upd_rec.code_ok ? loss_count_zero : count_reached(
+      upd_chan.code_miss, loss_need
+  );
+  assign pll_miss_done = upd_rec.pll_ok ? loss_count_zero : count_reached(
+      upd_chan.pll_miss, loss_need
+  );
+  assign sc_miss_done = upd_rec.sc_ok ? loss_count_zero : count_reached(
+      upd_chan.sc_miss, loss_need
+  );
+
   // PULL_IN and PLL_LOCK
-  assign declare_now = upd_locked && !upd_chan.declared && (held_sum >= dwell.dwell_pll);
-  assign pullin_done = in_pull_in && (dwell_sum >= DEADLINE_W'(dwell.dwell_pullin));
-  assign lock_timeout = in_pll_lock && !upd_chan.declared && !declare_now &&
-      (dwell_sum >= dwell.pll_deadline);
+  assign declare_now = upd_locked && !upd_chan.declared && pll_held_done;
+  assign pullin_done = in_pull_in && deadline_reached(upd_chan.dwell, pullin_need);
+  assign lock_timeout = in_pll_lock && !upd_chan.declared && !declare_now && deadline_reached(
+      upd_chan.dwell, pll_deadline_need
+  );
 
   // Subcarrier states
-  assign sc_pass = in_sc_enable && (sc_held_sum >= dwell.dwell_sc);
-  assign sc_timeout = in_sc_enable && !sc_pass && (dwell_sum >= dwell.sc_deadline);
-  assign sc_loss = (in_ambiguity || in_coherent) && (sc_miss_sum >= dwell.loss_count);
-  assign sc_retry = in_fallback && (dwell_sum >= DEADLINE_W'(dwell.fallback_dwell)) &&
-      (upd_chan.sc_retries < dwell.retry_sc);
+  assign sc_pass = in_sc_enable && sc_held_done;
+  assign sc_timeout = in_sc_enable && !sc_pass && deadline_reached(
+      upd_chan.dwell, sc_deadline_need
+  );
+  assign sc_loss = (in_ambiguity || in_coherent) && sc_miss_done;
+  assign sc_retry = in_fallback && deadline_reached(
+      upd_chan.dwell, fallback_need
+  ) && (upd_chan.sc_retries < dwell.retry_sc);
 
   // Losses from PLL_LOCK on
-  assign code_loss = (pullin_done && !upd_rec.code_ok) ||
-      (upd_locked && (code_miss_sum >= dwell.loss_count));
-  assign carrier_loss = lock_timeout ||
-      (upd_locked && upd_chan.declared && (pll_miss_sum >= dwell.loss_count));
+  assign code_loss = (pullin_done && !upd_rec.code_ok) || (upd_locked && code_miss_done);
+  assign carrier_loss = lock_timeout || (upd_locked && upd_chan.declared && pll_miss_done);
 
   // A loss wins over a subcarrier fallback, which wins over a step forward
   always_comb begin
@@ -355,6 +424,18 @@ module lnt_chan_seq_ctrl
   // Clearing TRACK_EN acts as a STOP on every channel, stopped ones included
   assign track_off = track_en_q && !track_en;
 
+  // Only a record's withdrawal moves the try count ahead of a result, so the
+  // retry limit is tested on each count it can hold. This keeps the compare
+  // off the record's decision.
+  assign upd_tries_spent = (upd_chan.acq_tries + 1'b1) >= dwell.retry_acq;
+  assign first_try_spent = RETRY_W'(1'b1) >= dwell.retry_acq;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
+      kept_tries_spent[c] = (chan_q[c].acq_tries + 1'b1) >= dwell.retry_acq;
+    end
+  end
+
   always_comb begin
     for (int unsigned c = 0; c < NUM_CHANNELS; c++) begin
       logic record;
@@ -365,6 +446,7 @@ module lnt_chan_seq_ctrl
       logic command;
       logic request_active;
       logic [RETRY_W-1:0] tries;
+      logic tries_spent;
 
       record = upd_valid && upd_select[c];
       result = res_valid && (res.channel == CHAN_W'(c));
@@ -391,17 +473,24 @@ module lnt_chan_seq_ctrl
       // the same cycle, which the NCO took after the stop.
       if (host_stop[c] || track_off) begin
         cancel_next[c] = chan_next[c].req_pending || chan_next[c].searching;
-        chan_next[c] = drop_request(leave_tracking(chan_next[c], STATE_IDLE));
+        chan_next[c]   = drop_request(leave_tracking(chan_next[c], STATE_IDLE));
       end
 
       // The engine took the request into its queue
       if (search_take[c] && chan_next[c].req_pending) begin
         chan_next[c].req_pending = 1'b0;
-        chan_next[c].searching = 1'b1;
+        chan_next[c].searching   = 1'b1;
       end
 
       // A result for a request that was withdrawn meanwhile is ignored
       tries = chan_next[c].acq_tries + 1'b1;
+      if (!record) begin
+        tries_spent = kept_tries_spent[c];
+      end else if (rec_leave) begin
+        tries_spent = first_try_spent;
+      end else begin
+        tries_spent = upd_tries_spent;
+      end
       if (result && chan_next[c].searching) begin
         chan_next[c].searching = 1'b0;
         if (res.detected) begin
@@ -409,7 +498,7 @@ module lnt_chan_seq_ctrl
           detect_vector[c] = 1'b1;
         end else begin
           chan_next[c].acq_tries = tries;
-          if (tries >= dwell.retry_acq) begin
+          if (tries_spent) begin
             chan_next[c] = leave_tracking(chan_next[c], STATE_IDLE);
             event_set[c].acq_fail = 1'b1;
           end else begin
@@ -483,8 +572,8 @@ module lnt_chan_seq_ctrl
           end
           CMD_STOP: begin
             cancel_next[c] = request_active;
-            chan_next[c] = drop_request(leave_tracking(chan_next[c], STATE_IDLE));
-            stop_next[c] = run[c] != CHAN_STOPPED;
+            chan_next[c]   = drop_request(leave_tracking(chan_next[c], STATE_IDLE));
+            stop_next[c]   = run[c] != CHAN_STOPPED;
           end
           // A queued or running search is withdrawn and waits for AUTO
           CMD_MANUAL: begin
@@ -526,7 +615,7 @@ module lnt_chan_seq_ctrl
     end
   end
 
-  assign stop = stop_q;
+  assign stop   = stop_q;
   assign detect = |detect_vector;
 
   // A request leaves pending one cycle after its cancel, so the engine never
