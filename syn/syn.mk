@@ -51,6 +51,6 @@ SYNTH_WATCH = u_nco.g_lane?*?.u_lane.read_known_q*/CLK
 # period (ps). A run worse in any of them fails the summary, so a change can't
 # make the stated figure worse without the README and these lines saying so.
 SYNTH_STATED_CLOCK = clk_core
-SYNTH_STATED_SLACK = -73.1
-SYNTH_STATED_FAILING = 7
-SYNTH_STATED_ESTIMATE = 4.0
+SYNTH_STATED_SLACK = 78.5
+SYNTH_STATED_FAILING = 0
+SYNTH_STATED_ESTIMATE = 69.2
