@@ -143,8 +143,8 @@ test's own code changed after its run, the row says so.
 | formal: the slot scheduler's start write proved without a depth bound by PDR (98 s), and its delivery (once per channel per sample, the start sample, the record generation) by k-induction with six strengthening invariants, each asserted (56 s); both in CI | `make formal` |
 | 36 mutant rows, three for every unit, all in CI. M020 and M031 proved equivalent with the Yosys equivalence passes and M010 by k-induction in its own harness, so no row is waived without a proof. M036 once ended on its wall-clock limit while its faults flooded the log; a top-level test now ends at its 30th error, and the row is killed at core cycle 280,906 of dma_resp_err | `make mutants`, `make mutants-prove` |
 | line and branch coverage per unit, on this tree's RTL over 33 of the 54 runs (the unit benches but pullin_unit, which fails as listed, and 27 top-level tests; 20 did not finish in the time given to the run): every unit at 96.9% to 100% of lines and branches with the excluded points left out (lnt_smp_in 97.9/98.2, lnt_regs 98.2/97.3, lnt_nco 98.6/98.8, lnt_code_mem 100/97.3, lnt_corr 100/100, lnt_dump 100/97.2, lnt_disc 99.5/100, lnt_loop 99.8/96.9, lnt_chan_seq 99.0/98.3, lnt_meas 100/100, lnt_dma 100/100, lnt_acq 100/98.3); every unhit line and branch (272) has a reason in `dv/cov/exclusions.txt`. 119 of 151 cover points hit, 27 unhit with a reason and 5 without one (listed below), so the target fails | `make coverage` |
-| full-size synthesis at the ASAP7 slow corner, one run of this tree: 902,146 cells (223,586 registers, 38 fakeram7_2048x39, 65 fakeregfile_128x64), 278,228 um2 (standard cells 132,894 um2); clk_core misses 400 MHz by 125.6 ps at ideal clocks (196 endpoints, total negative slack -6,256 ps) with 466 endpoints under the 100 ps margin; clk_smp meets with 2,320 ps to spare; every clock-crossing group of lnt_smp_in is under its bound of one core period, 2,500 ps (worst FIFO words 324.4 ps, link state 166.4, write pointer 153.8, fired toggle 144.6); the NCO lanes' read-known flag has 1,324.3 ps of slack; no array of over 4,096 bits in flops; built for 2,300 ps and timed against the 2,500 ps SDC. The tree before this one, synthesized again, gave its recorded -73.1 ps, and two of this tree's changes synthesized alone on it met the clock: 47.9 ps (the launcher's pick in manual operation) and 23.9 ps (the snapshot RAM) | `make synth` |
-| layout of five units of this tree at 400 MHz and 40 MHz: every net routed, 0 DRC violations, no negative setup or hold slack at WC or BC, each routed netlist proved equivalent to its RTL; worst clk_core setup WC 235.6 ps (lnt_loop), hold BC 1.2 ps (lnt_dma), clk_smp setup WC 2,329.9 ps (lnt_smp_in). After route at WC the ten clock-crossing groups of lnt_smp_in are under their bound of 2,500 ps (worst FIFO words 289.9 ps, link state 185.7, write pointer 173.1, fired toggle 155.9) | `make pnr` |
+| full-size synthesis at the ASAP7 slow corner, this tree (the same netlist at 2 and 4 threads): 905,212 cells (224,243 registers, 38 fakeram7_2048x39, 65 fakeregfile_128x64), 278,562 um2 (standard cells 133,229 um2); clk_core meets 400 MHz at ideal clocks with 78.5 ps to spare (no failing endpoint, 2 endpoints under the 100 ps margin, listed below), and the layout estimate meets the 2,300 ps build period with 69.2 ps to spare; clk_smp meets with 2,320 ps to spare; every clock-crossing group of lnt_smp_in is under its bound of one core period, 2,500 ps (worst FIFO words 260.0 ps, link state 166.4, write pointer 150.0, fired toggle 144.6); the NCO lanes' read-known flag has 1,235.9 ps of slack; no array of over 4,096 bits in flops; built for 2,300 ps and timed against the 2,500 ps SDC. These are the stated figures that `make synth` holds a run to | `make synth` |
+| layout of five units of this tree at 400 MHz and 40 MHz: every net routed, 0 DRC violations, no negative setup or hold slack at WC or BC, each routed netlist proved equivalent to its RTL; worst clk_core setup WC 16.3 ps (lnt_meas, listed below; the other units 267.4 ps or more), hold BC 1.1 ps (lnt_dma), clk_smp setup WC 2,328.5 ps (lnt_smp_in). After route at WC the ten clock-crossing groups of lnt_smp_in are under their bound of 2,500 ps (worst FIFO words 270.4 ps, read pointer 157.5, link state 152.8, write pointer 147.1, fired toggle 136.7) | `make pnr` |
 | the synthesized lnt_top of this tree from unknown state: every control output known out of reset, and the AXI4-Lite test passes | `make gate-sim` |
 | synthesis lint of `lnt_top`: 0 errors, 0 warnings; lint clean on both RAM views, every waiver with a reason; the macro view of the RAM wrappers matches the flop model | `make elab`, `make lint`, `make ram-views` |
 
@@ -156,8 +156,9 @@ test's own code changed after its run, the row says so.
 | Target 3 is not measured on its own setting at 30 dB-Hz and 1 ms | on target 3's setting the 1 ms lock metrics stay under their thresholds for over SEQ_LOSS_COUNT epochs and the channel goes to REACQ, in the RTL and the model alike. The weak-signal setting of `make loop-ends` row 12 (lock filter SHIFT 8, SEQ_DWELL_SC 1,500, a 10 Hz second-order PLL, 0.1 Hz DLL and 2 Hz subcarrier branch in COHERENT) holds the row at a ratio of 1.033 (run alone on the tree before this one) on the right chip in 3,000 of 3,000 epochs; its long SC_ENABLE dwell lets the 1 Hz DLL settle the rate that pull-in leaves, because the RTL keeps the DLL closed before COHERENT |
 | Five of the twelve loop-end rows are missed (`make loop-ends`, `loopends_unit`): a 40 Hz PLL at 20 ms, the second-order FLL on e_f at 20 ms at 1 and 20 Hz, and a 20 Hz FLL at 1 ms lose lock, in the RTL and the floating-point model alike; a 0.05 Hz DLL at 1 ms holds COHERENT with 1.206 of the model's code jitter | a 40 Hz PLL at 20 ms has B T = 0.8, past the stability of the discrete loop. e_f is formed over half-epochs whatever N is, so its noise moves the carrier word more than a 10 Hz PLL holds, and at 20 ms e_fl is not formed. The loop reference rounds the carrier aiding and the DLL word apart, the floating-point model rounds their sum; the bench's code error of about 0.02 tick was not traced further |
 | A switch from a third-order LOCK profile to a 1 Hz PLL in the COHERENT profile loses lock within 300 epochs at 40 dB-Hz, in the RTL and the model alike | the frequency-rate state keeps the noise of the wide loop; the loop-end rows lock on a second-order PLL for that reason |
-| The core clock misses 400 MHz by 125.6 ps at ideal clocks (196 endpoints), and 466 endpoints have under 100 ps of slack, the margin held against the variation between runs (`make synth`). Two rounds of restructuring for the core clock were made before this tree, so the miss is listed and not chased further | the failing groups are lnt_dump_sum's flag and state update into w_state (-125.6 ps, 47 endpoints), the write of lnt_chan_seq's detection store from lnt_acq's queue turn (-49.1 ps, 145 endpoints) and lnt_dump_sum's three-term FLL cross sum (-35.2 ps). None of this tree's changes is on these paths. The tree before this one gives -73.1 ps again (the FLL sums, and the dump flag group at +97.9 ps), and the launcher change and the snapshot RAM, each synthesized alone on it, meet the clock (47.9 and 23.9 ps, the dump flag group at +94.9 ps in the first). The miss moves with the run-to-run variation of changed logic. Adding two of the FLL sums' terms a stage earlier, and a register stage before the dump state update, are the next fixes |
-| Synthesis slack varies by over 200 ps between runs of changed logic | two runs of one tree give the same netlist, but a path untouched by a change has moved from 326 to -73 ps between runs with changes elsewhere, and lnt_dump_sum's flag group from 97.9 to -125.6 ps between the tree before this one and this tree |
+| Two core-clock endpoints have under the 100 ps of slack held against the variation between runs of changed logic: the ambiguity sum of lnt_chan_seq_pipe, s2_ambig_base_q into s3_ambig_q (78.5 ps), and the last stage of lnt_meas_delay, adjust_3 into whole_4 (99.9 ps) (`make synth`) | both showed up in the synthesis of this tree, after the deeper paths had their register stages and restructuring; the first had 119.4 ps in the synthesis of an earlier merge of this tree's changes, the second 495.8 ps with its own change alone on the tree before. They were not restructured, because the long tests were already running on this RTL and lnt_chan_seq is on the loop path |
+| The slack of a path can move by about 200 ps between runs of synthesis when logic elsewhere changes | two runs of one tree give the same netlist, but the record update of lnt_chan_seq_ctrl, from the pipeline's channel select, unchanged between the runs, gave 195.1 ps on the tree before this one, -22.7 ps with only the sample conditioner's change added to it and 162.9 ps with only the FLL discriminator's, about 220 ps apart. Every path is therefore held to 100 ps of slack, and `make synth` fails on a run whose core clock is worse than the figures stated here (`SYNTH_STATED_*` in `syn/syn.mk`) |
+| After route, lnt_meas meets the core clock at WC by 16.3 ps, where the layout of the tree before this one left every unit 235.6 ps or more (`make pnr`) | the path runs from the input port of the NCO latch's read data through the stage 1 phase subtraction into sub_delay_1, under the unit constraint's input delay of 30% of the period. The change of this tree to lnt_meas is in stage 4 of lnt_meas_delay only; the path was not restructured, for lack of time |
 | SEQ_SC_LOCK_THR cannot hold a channel out of subcarrier lock | the metric Jbar / (Pbar - Nbar) is about 1.17 with B1I as strong as B1C and saturates at 32767, which meets the largest threshold. joint_fallback therefore loses the subcarrier by B1I power drops. A metric in 1/16384 units would leave room above it |
 | late_update fails: channel 0 ends 59.3 Hz off after its 40 Hz handoff, against a limit of 92% of 40 Hz. LATE_UPDATE reads 2 as expected, and the one-record-per-channel assertions of lnt_disc and lnt_chan_seq pass | the pull-in PLL slips half a cycle at epoch 10344: its error runs to -0.237 cycle against the range of plus or minus 0.25 cycle of the two-quadrant discriminator used before the pilot is confirmed. The same seed run without the held output slips at the same epoch and ends 60.3 Hz off, so the slip comes from the stimulus and the pull-in profile, not from the late updates |
 | `make coverage` fails: 20 top-level runs of make test did not finish on this tree (nine of them have never run in the coverage build: restart_in_flight, epochs_change_queued, acq_host, acq_load, reset_smp_tracking, reset_core_tracking, sec_ram_full, stop_cancels_request, fifo_overflow), and 5 cover points are unhit without a reason: lnt_dump_chk.c_stale and lnt_nco_chk.c_stop_pulse, whose runs did not finish, and lnt_loop_chk.c_stale_before_row, lnt_loop_chk.c_start_waits and lnt_nco_lane_chk.c_host_read_deferred, which no run on any tree has hit, stale_drop and loss_track_off included | the coverage build runs at about 5,600 core cycles per CPU second and the runs got a fraction of a core beside the long tests; a stopped make coverage now goes on with the runs it has not finished. lnt_meas_chk.c_missed_in_bank_window cannot be hit by make test (epoch flags are at least two samples apart and the window lasts about one round), so it is either misaimed or needs a test where a full FIFO moves a flag onto the next sample |
