@@ -555,7 +555,7 @@ elsewhere every symbol edge falls on a dump.
        one-record-per-channel assertions of lnt_disc and lnt_chan_seq and the
        covers of the hold in lnt_disc's checker show. Fails, a known issue:
        at seed 1 channel 0's pull-in PLL slips half a cycle nine epochs after
-       its 40 Hz handoff and ends 59.3 Hz off. The same run without the hold
+       its 40 Hz handoff and ends 59.55 Hz off. The same run without the hold
        slips at the same epoch, so the slip is not caused by the late updates
        (long, make test-long)
    * - loop_stall

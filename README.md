@@ -121,7 +121,7 @@ test's own code changed after its run, the row says so.
 |---|---|
 | 9 model self-tests, 49 top-level tests (36 of them in the simulator only) and 7 unit testbenches (acq_unit in Verilator only). In the clean-clone CI run of this tree: 81 passed, 3 known (pullin_unit in both simulators and the model test test_doppler_ramp) and 0 failed | `make test` |
 | CI: a clean-clone run of `.ci/run` of this tree, with HOME empty, on the 8-core machine while the long tests (eight simulations) shared it, took 1,412 s (23.5 minutes) and passed: lint, elaboration, both formal proofs (60 s and 22 s), make test 81 passed and 3 known, mutants 36 of 36 (M010, M020 and M031 proved). No run on an unshared machine or on two cores was made for this tree; the last run held to two cores (three trees back) took 5,997 s | `.ci/run` |
-| the 27 long tests, in the simulator on this tree's RTL at seed 1, all on their present code (72 minutes on the 8-core machine, shared with CI, synthesis and layout): 26 passed and late_update failed as listed. Core cycles in millions, each as on the tree before: acq_reacq_all 117.0, acq_reacq_all_queue 109.3, joint_fallback 92.5, acq_reacq 84.9, joint_b1i_loss 64.9, joint_bpsk_bit_sync 60.4, joint_b1i_legacy 58.8, zero_doppler_loop 54.7, joint_coherent 44.5, acq_acquire_lock 43.1, loop_stall 36.5, joint_b1c_data_wrap 36.4, loop_b1c_lock 35.3, joint_bpsk_like 28.9, joint_coherent_ci 24.5, b1i_doppler_ends 24.3, joint_doppler_ends 24.3, acq_time 15.0, b1c_symbol_stop 14.9, full_load 11.3, acq_edge_bins 8.6, corr_smp_formats 7.9, joint_doppler_ends_coherent 6.9, psum_loss 6.8, spacing_track 5.2, late_update 4.8, code_write_live 3.1 | `make test-long` |
+| the 27 long tests, in the simulator on this tree's RTL at seed 1, all on their present code (2 hours 35 minutes on the 8-core machine, shared with synthesis, layout and CI): 26 passed and late_update failed as listed. Core cycles in millions, each as on the tree before: acq_reacq_all 117.0, acq_reacq_all_queue 109.3, joint_fallback 92.5, acq_reacq 84.9, joint_b1i_loss 64.9, joint_bpsk_bit_sync 60.4, joint_b1i_legacy 58.8, zero_doppler_loop 54.7, joint_coherent 44.5, acq_acquire_lock 43.1, loop_stall 36.5, joint_b1c_data_wrap 36.4, loop_b1c_lock 35.3, joint_bpsk_like 28.9, joint_coherent_ci 24.5, b1i_doppler_ends 24.3, joint_doppler_ends 24.3, acq_time 15.0, b1c_symbol_stop 14.9, full_load 11.3, acq_edge_bins 8.6, corr_smp_formats 7.9, joint_doppler_ends_coherent 6.9, psum_loss 6.8, spacing_track 5.2, late_update 4.8, code_write_live 3.1 | `make test-long` |
 | targets 1 and 2: full_load runs 24 joint-mode channels in closed loop, beside a 201-bin B1C search, with the AXI4 write channels stalled for random spans of 1 to 800 cycles. The channels are all in a subcarrier state (SC_ENABLE or later) before the measured 20.25 ms window and all in COHERENT by its end. Every loss and overflow counter reads 0, LATE_UPDATE too, and 648 dump, 624 measurement and 24 B1I symbol records match the model bit for bit. The record FIFO peaked at 260 of its 1,024 words in the window (DMA_FIFO_PEAK), the peak of this stimulus, not the worst burst of review case R20 | `make full-load`, `make test-long` |
 | the same at CI length: full_load_ci measures a 2.25 ms window with all 24 channels in SC_ENABLE or AMBIGUITY, every counter 0 and every record bit-exact; recfifo_peak checks the peak register (492 words with both write channels held, held through the drain, 0 after a write on an empty FIFO) | `make test` |
 | joint mode from a host start to COHERENT with the combined delay checked against the signal, in CI: joint_coherent_fast (2 Hz, 0.005 tick and both carrier phases 0.05 cycle off, a 3-epoch pull-in, the shortest dwells) reaches COHERENT 6.0 epochs after the start and its end after 13.1, with 8 records in COHERENT within 0.0117 T_s of the signal's code delay (5.7 million core cycles, the CI run of this tree). On the reference channel of the model, with each handoff error drawn up to twice the test's, 1,000 of 1,000 random starts reach its end within 18 epochs | `make test`, model test test_joint_start |
@@ -160,7 +160,7 @@ test's own code changed after its run, the row says so.
 | The slack of a path can move by about 200 ps between runs of synthesis when logic elsewhere changes | two runs of one tree give the same netlist, but the record update of lnt_chan_seq_ctrl, from the pipeline's channel select, unchanged between the runs, gave 195.1 ps on the tree before this one, -22.7 ps with only the sample conditioner's change added to it and 162.9 ps with only the FLL discriminator's, about 220 ps apart. Every path is therefore held to 100 ps of slack, and `make synth` fails on a run whose core clock is worse than the figures stated here (`SYNTH_STATED_*` in `syn/syn.mk`) |
 | After route, lnt_meas meets the core clock at WC by 16.3 ps, where the layout of the tree before this one left every unit 235.6 ps or more (`make pnr`) | the path runs from the input port of the NCO latch's read data through the stage 1 phase subtraction into sub_delay_1, under the unit constraint's input delay of 30% of the period. The change of this tree to lnt_meas is in stage 4 of lnt_meas_delay only; the path was not restructured, for lack of time |
 | SEQ_SC_LOCK_THR cannot hold a channel out of subcarrier lock | the metric Jbar / (Pbar - Nbar) is about 1.17 with B1I as strong as B1C and saturates at 32767, which meets the largest threshold. joint_fallback therefore loses the subcarrier by B1I power drops. A metric in 1/16384 units would leave room above it |
-| late_update fails: channel 0 ends 59.3 Hz off after its 40 Hz handoff, against a limit of 92% of 40 Hz. LATE_UPDATE reads 2 as expected, and the one-record-per-channel assertions of lnt_disc and lnt_chan_seq pass | the pull-in PLL slips half a cycle at epoch 10344: its error runs to -0.237 cycle against the range of plus or minus 0.25 cycle of the two-quadrant discriminator used before the pilot is confirmed. The same seed run without the held output slips at the same epoch and ends 60.3 Hz off, so the slip comes from the stimulus and the pull-in profile, not from the late updates |
+| late_update fails: channel 0 ends 59.55 Hz off after its 40 Hz handoff (this tree and the tree before, `make test-long`), against a limit of 92% of 40 Hz. LATE_UPDATE reads 2 as expected, and the one-record-per-channel assertions of lnt_disc and lnt_chan_seq pass | the pull-in PLL slips half a cycle at epoch 10344: its error runs to -0.237 cycle against the range of plus or minus 0.25 cycle of the two-quadrant discriminator used before the pilot is confirmed. The same seed run without the held output slips at the same epoch and ends 60.3 Hz off, so the slip comes from the stimulus and the pull-in profile, not from the late updates |
 | `make coverage` fails: 20 top-level runs of make test did not finish on this tree (nine of them have never run in the coverage build: restart_in_flight, epochs_change_queued, acq_host, acq_load, reset_smp_tracking, reset_core_tracking, sec_ram_full, stop_cancels_request, fifo_overflow), and 5 cover points are unhit without a reason: lnt_dump_chk.c_stale and lnt_nco_chk.c_stop_pulse, whose runs did not finish, and lnt_loop_chk.c_stale_before_row, lnt_loop_chk.c_start_waits and lnt_nco_lane_chk.c_host_read_deferred, which no run on any tree has hit, stale_drop and loss_track_off included | the coverage build runs at about 5,600 core cycles per CPU second and the runs got a fraction of a core beside the long tests; a stopped make coverage now goes on with the runs it has not finished. lnt_meas_chk.c_missed_in_bank_window cannot be hit by make test (epoch flags are at least two samples apart and the window lasts about one round), so it is either misaimed or needs a test where a full FIFO moves a flag onto the next sample |
 | The handoff section of the specification understates how far an NH sign change moves the B1I peak: with 1 ms blocks it reaches 600 Hz or more | a mode 1 request after a loss whose grid reaches beyond 500 Hz from D_last (5 bins of 250 Hz, or 3 bins of more than 250 Hz) could be handed off past what pull-in absorbs; `make reacq-study` shows the 504 Hz case of acq_reacq |
 | acq_reacq_all does not check that no channel is handed off twice or that the queue ends empty, and a channel that fails its pull-in could fail it for a reason outside R15 | acq_reacq_all_queue checks both, with the engine off so that channel requests fill the queue; it passed (110.5 million core cycles), and acq_reacq_all is kept beside it |
