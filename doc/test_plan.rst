@@ -1537,10 +1537,11 @@ before the hold bound changed was stopped past 7.9 million cycles with the
 hold still on.
 
 M026, M027, M035 and M036 moved to dma_rings, which passes on the unchanged
-RTL in 1.27 million core cycles and kills all four. M027 and M036 fail within
-74,000 core cycles, on the AXI4 4 KB rule and the DMA checker, M035 at 480,000
-cycles on the measurement checker, and M026 on the same checker's assertions
-over the whole run.
+RTL in 1.27 million core cycles and kills all four. M027 fails at 71,803 core
+cycles on the AXI4 4 KB rule, M036 (the planner's compare of the boundary and
+ring-end lengths inverted) at 171,802 on the ring bound and the DMA checker,
+M035 at 480,000 cycles on the measurement checker, and M026 on the same
+checker's assertions over the whole run.
 
 epochs_change_queued and restart_in_flight were left at their length.
 epochs_change_queued writes EPOCHS at 12 successive epoch edges, one per edge,

@@ -120,7 +120,7 @@ test's own code changed after its run, the row says so.
 | result | make target |
 |---|---|
 | 9 model self-tests, 49 top-level tests (36 of them in the simulator only) and 7 unit testbenches (acq_unit in Verilator only). In the clean-clone CI run of this tree: 81 passed, 3 known (pullin_unit in both simulators and the model test test_doppler_ramp) and 0 failed | `make test` |
-| CI: a clean-clone run of `.ci/run` of this tree, with HOME empty, on the 8-core machine while the long tests (eight simulations) shared it, took 1,412 s (23.5 minutes) and passed: lint, elaboration, both formal proofs (60 s and 22 s), make test 81 passed and 3 known, mutants 36 of 36 (M010, M020 and M031 proved). No run on an unshared machine or on two cores was made for this tree; the last run held to two cores (three trees back) took 5,997 s | `.ci/run` |
+| CI: a clean-clone run of `.ci/run` of this tree, with HOME empty, on the 8-core machine, its first 9 minutes shared with the last six long tests, took 1,900 s (31.7 minutes) and passed: lint, elaboration, both formal proofs (75 s and 37 s), make test 81 passed and 3 known, mutants 36 of 36 (M010, M020 and M031 proved). An earlier clean-clone run of this tree's RTL, made while the long tests, synthesis and layout all shared the machine (load average about 24), failed only on acq_load's 600 s limit; acq_load run alone then passed in 311 s on the same 4,350,605 core cycles as on the tree before (269 s there, run next to it, at a lower load). No run on an unshared machine or on two cores was made for this tree; the last run held to two cores (four trees back) took 5,997 s | `.ci/run` |
 | the 27 long tests, in the simulator on this tree's RTL at seed 1, all on their present code (2 hours 35 minutes on the 8-core machine, shared with synthesis, layout and CI): 26 passed and late_update failed as listed. Core cycles in millions, each as on the tree before: acq_reacq_all 117.0, acq_reacq_all_queue 109.3, joint_fallback 92.5, acq_reacq 84.9, joint_b1i_loss 64.9, joint_bpsk_bit_sync 60.4, joint_b1i_legacy 58.8, zero_doppler_loop 54.7, joint_coherent 44.5, acq_acquire_lock 43.1, loop_stall 36.5, joint_b1c_data_wrap 36.4, loop_b1c_lock 35.3, joint_bpsk_like 28.9, joint_coherent_ci 24.5, b1i_doppler_ends 24.3, joint_doppler_ends 24.3, acq_time 15.0, b1c_symbol_stop 14.9, full_load 11.3, acq_edge_bins 8.6, corr_smp_formats 7.9, joint_doppler_ends_coherent 6.9, psum_loss 6.8, spacing_track 5.2, late_update 4.8, code_write_live 3.1 | `make test-long` |
 | targets 1 and 2: full_load runs 24 joint-mode channels in closed loop, beside a 201-bin B1C search, with the AXI4 write channels stalled for random spans of 1 to 800 cycles. The channels are all in a subcarrier state (SC_ENABLE or later) before the measured 20.25 ms window and all in COHERENT by its end. Every loss and overflow counter reads 0, LATE_UPDATE too, and 648 dump, 624 measurement and 24 B1I symbol records match the model bit for bit. The record FIFO peaked at 260 of its 1,024 words in the window (DMA_FIFO_PEAK), the peak of this stimulus, not the worst burst of review case R20 | `make full-load`, `make test-long` |
 | the same at CI length: full_load_ci measures a 2.25 ms window with all 24 channels in SC_ENABLE or AMBIGUITY, every counter 0 and every record bit-exact; recfifo_peak checks the peak register (492 words with both write channels held, held through the drain, 0 after a write on an empty FIFO) | `make test` |
@@ -141,7 +141,7 @@ test's own code changed after its run, the row says so.
 | acquisition: every result of acq_unit bit-exact to the model and within 0.3 tick and 250 Hz of the truth; a plus or minus 50 kHz search of 201 bins takes 0.134 s for B1I and 1.29 s for B1C at 400 MHz; at the top level host searches (acq_host), a search beside 24 joint channels (acq_load), the bin times (acq_time) and search, handoff and lock from ACQUIRE (acq_acquire_lock) | `make test`, `make test-long` |
 | boundary: every register against the specification's tables (regs_map), the ten live NCO values of three channels each from one sample whatever other channel's snapshot comes between (nco_snapshot_channels), a detection that waits for TRACK_EN not handed off while its channel is in manual operation and handed off after AUTO (manual_waiting_handoff, 4.3 million core cycles), every interrupt source (irq_sources), rings that wrap and split (dma_rings), both resets with channels tracking (reset_smp_tracking, reset_core_tracking), the worst host code-SRAM access 24 cycles against the 64-cycle limit (host_wait) | `make test` |
 | formal: the slot scheduler's start write proved without a depth bound by PDR (98 s), and its delivery (once per channel per sample, the start sample, the record generation) by k-induction with six strengthening invariants, each asserted (56 s); both in CI | `make formal` |
-| 36 mutant rows, three for every unit, all in CI. M020 and M031 proved equivalent with the Yosys equivalence passes and M010 by k-induction in its own harness, so no row is waived without a proof. M036 once ended on its wall-clock limit while its faults flooded the log; a top-level test now ends at its 30th error, and the row is killed at core cycle 280,906 of dma_resp_err | `make mutants`, `make mutants-prove` |
+| 36 mutant rows, three for every unit, all in CI. M020 and M031 proved equivalent with the Yosys equivalence passes and M010 by k-induction in its own harness, so no row is waived without a proof. M036 once ended on its wall-clock limit while its faults flooded the log; a top-level test now ends at its 30th error, and the row is killed at core cycle 171,802 of dma_rings | `make mutants`, `make mutants-prove` |
 | line and branch coverage per unit, on this tree's RTL over 33 of the 54 runs (the unit benches but pullin_unit, which fails as listed, and 27 top-level tests; 20 did not finish in the time given to the run): every unit at 96.9% to 100% of lines and branches with the excluded points left out (lnt_smp_in 97.9/98.2, lnt_regs 98.2/97.3, lnt_nco 98.6/98.8, lnt_code_mem 100/97.3, lnt_corr 100/100, lnt_dump 100/97.2, lnt_disc 99.5/100, lnt_loop 99.8/96.9, lnt_chan_seq 99.0/98.3, lnt_meas 100/100, lnt_dma 100/100, lnt_acq 100/98.3); every unhit line and branch (272) has a reason in `dv/cov/exclusions.txt`. 119 of 151 cover points hit, 27 unhit with a reason and 5 without one (listed below), so the target fails | `make coverage` |
 | full-size synthesis at the ASAP7 slow corner, this tree (the same netlist at 2 and 4 threads): 905,212 cells (224,243 registers, 38 fakeram7_2048x39, 65 fakeregfile_128x64), 278,562 um2 (standard cells 133,229 um2); clk_core meets 400 MHz at ideal clocks with 78.5 ps to spare (no failing endpoint, 2 endpoints under the 100 ps margin, listed below), and the layout estimate meets the 2,300 ps build period with 69.2 ps to spare; clk_smp meets with 2,320 ps to spare; every clock-crossing group of lnt_smp_in is under its bound of one core period, 2,500 ps (worst FIFO words 260.0 ps, link state 166.4, write pointer 150.0, fired toggle 144.6); the NCO lanes' read-known flag has 1,235.9 ps of slack; no array of over 4,096 bits in flops; built for 2,300 ps and timed against the 2,500 ps SDC. These are the stated figures that `make synth` holds a run to | `make synth` |
 | layout of five units of this tree at 400 MHz and 40 MHz: every net routed, 0 DRC violations, no negative setup or hold slack at WC or BC, each routed netlist proved equivalent to its RTL; worst clk_core setup WC 16.3 ps (lnt_meas, listed below; the other units 267.4 ps or more), hold BC 1.1 ps (lnt_dma), clk_smp setup WC 2,328.5 ps (lnt_smp_in). After route at WC the ten clock-crossing groups of lnt_smp_in are under their bound of 2,500 ps (worst FIFO words 270.4 ps, read pointer 157.5, link state 152.8, write pointer 147.1, fired toggle 136.7) | `make pnr` |
@@ -169,7 +169,7 @@ test's own code changed after its run, the row says so.
 | CHIP_UNDERRUN is not raised at the top level | the refill of the prefetch buffers has the SRAM port first, so no event at the ports causes an underrun, and the code memory's own bench raises it |
 | B1C data symbol records do not appear in full_load | the specification forms them in mode 4 only, and full_load runs every channel in joint mode |
 | psum_loss reaches the partial-sum loss path only by holding lnt_dump's outputs from the testbench | the dump queue drops integrations rather than hold lnt_dump back, and the record path drops records rather than hold the queue, so no port stall reaches the FIFOs |
-| The CI time limit on two cores (100 minutes) was not measured on this tree. Its run on 8 cores took 23.5 minutes while the eight simulations of the long tests shared the machine, and the last 2-core run, three trees back, took 100.0 minutes | on two cores the call is bound by its CPU time, and this tree adds manual_waiting_handoff (4.3 million core cycles, about 190 CPU-seconds) and nco_snapshot_channels (0.3 million, in both simulators) to it. The longest single runs are epochs_change_queued (8.6 million core cycles), restart_in_flight (8.1 million), M015 (7.6 million) and psum_loss (6.8 million) |
+| The CI time limit on two cores (100 minutes) was not measured on this tree. Its run on 8 cores took 31.7 minutes, its first 9 minutes shared with six long tests, and the last 2-core run, four trees back, took 100.0 minutes, so this tree may be over the limit on two cores | on two cores the call is bound by its CPU time, and this tree adds manual_waiting_handoff (4.3 million core cycles, about 190 CPU-seconds) and nco_snapshot_channels (0.3 million, in both simulators) to it. The longest single runs are epochs_change_queued (8.6 million core cycles), restart_in_flight (8.1 million), M015 (7.6 million) and psum_loss (6.8 million) |
 | The clock-crossing check of synthesis and layout bounds each crossing path's delay (one core period), not the setup and hold window of a synchronizer's first flop, the time a metastable first flop takes to resolve or the clock skew within each domain, and nothing in the layout keeps a synchronizer's flops together | these are taken to fit in the period that the bound leaves spare of the two flops of margin that the link state has over the write pointer and the fired toggle. ASAP7 has no synchronizer cell, so the chains are ordinary flops, and no resolution time was computed for them |
 | The dump record's N of an integration that runs on after a lost partial sum counts from the epoch of its first partial sum to its closing epoch, where the specification counts the epochs whose first half arrived | the two differ only when an integration loses its closing partial sum and a first half as well; found by reading lnt_dump_sum, not traced in a test |
 | Detection at 35 dB-Hz from one 4 ms snapshot is not reliable, so acq_unit asserts detection at 45 dB-Hz and checks 35 dB-Hz bit for bit only; a LOOP_F_TICK change during a search and a cancel in the last cycles of a replay are not covered | the peak and the second peak are about equal at 35 dB-Hz in the model |
