@@ -102,7 +102,7 @@ top-level run faster.
 | `loop-ends` | the loop coefficients at the ends of the bandwidth ranges and their drift over 20 minutes, then each loop at both ends of its range on the loop-path testbench, outside CI |
 | `carrier-study` | the carrier table's parked bias and the 0 Hz rows of target 3 through the bit-exact correlators, outside CI |
 | `reacq-study` | mode 1 reacquisition handoffs through the acquisition model: the acq_reacq handoff at seed 1 rebuilt from the test's stimulus, and 40 trials of the same search window, outside CI (about a minute of CPU) |
-| `synth` | full-size synthesis of `lnt_top` for ASAP7 at the slow corner, 400 MHz core and 40 MHz sample clocks, with the RAM wrappers mapped to the fakeram7 and fakeregfile macros; summary in `build/synth/summary.txt` (commands in `tools/`) |
+| `synth` | full-size synthesis of `lnt_top` for ASAP7 at the slow corner, 400 MHz core and 40 MHz sample clocks, with the RAM wrappers mapped to the fakeram7 and fakeregfile macros; summary in `build/synth/summary.txt` (commands in `tools/`); fails when the core clock is worse than the figures stated below, held in `syn/syn.mk` |
 | `ram-views` | the macro view of the RAM wrappers against their flop model, in both simulators |
 | `pnr` | layout unit by unit, because `lnt_top` is far past the 40,000 cells a layout may take whole: `lnt_smp_in`, `lnt_meas`, `lnt_regs`, `lnt_dma` and `lnt_loop`, each synthesized alone and laid out under the stock OpenROAD-flow-scripts flow for ASAP7 from `syn/pnr/config.mk` and an SDC made from `syn/pnr/unit.sdc.in`, timed at the WC and BC corners, then each routed netlist checked equivalent to its RTL; summary in `build/pnr/summary.txt` |
 | `gate-sim` | the netlist of `make synth` in the simulator with the kit's cell models, from unknown state: every control output known out of reset, then a short AXI4-Lite test (ID, VERSION, SCRATCH); the same testbench runs on the RTL first |
