@@ -617,7 +617,12 @@ elsewhere every symbol edge falls on a dump.
        the host compares WPTR, MEAS_RING_FULL, FULL and MEAS_RING_THR with a
        model of the free space: a record that exactly fills the ring, an
        epoch with no room and no WPTR advance, RPTR freeing part of the ring,
-       THRESH 0, and EN set again restarting at offset 0
+       THRESH 0, and EN set again restarting at offset 0. Then THRESH is set
+       to 42, above the 21 words of one epoch. An epoch whose records carry
+       WPTR past the ring end to below RPTR, with fewer than THRESH words
+       used, must leave MEAS_RING_THR clear, and the next one, which ends in
+       the same way with exactly THRESH words used, must set it. The test
+       fails if the ring model did not see both cases
 
 Corner cases
 ------------

@@ -1,4 +1,4 @@
-// Every record kind through the rings: wrap, splits at the ring end and at 4 KB, THRESH, RPTR and a full ring
+// Every record kind through the rings: wrap, splits at the ring end and at 4 KB, THRESH with and without a wrap, RPTR and a full ring
 #include <cinttypes>
 
 #include "lnt_tb_test_loop.h"
@@ -12,6 +12,8 @@ namespace {
 constexpr uint64_t kMeasBase = 0x8000000F00ull;
 constexpr uint32_t kMeasSize = 50;
 constexpr uint32_t kMeasThresh = 28;
+// Above the 21 words of one epoch, so an epoch can wrap and stay under it
+constexpr uint32_t kWrapThresh = 42;
 // Ring 1 crosses a 4 KB boundary at word 24 and is drained by the harness
 constexpr uint64_t kSymBase = 0x1234567F40ull;
 constexpr uint32_t kSymSize = 53;
@@ -53,6 +55,9 @@ struct RingModel {
   uint32_t accepted_words = 0;
   bool thresh_bit = false;
   bool full_bit = false;
+  // Advances that leave WPTR below RPTR under a nonzero THRESH, and exactly at it
+  unsigned wrapped_under = 0;
+  unsigned wrapped_at = 0;
 
   uint32_t used() const { return (wptr + size - rptr) % size; }
   bool record(uint32_t words) {
@@ -64,7 +69,12 @@ struct RingModel {
     }
     wptr = (wptr + words) % size;
     accepted_words += words;
-    if (thresh != 0 && used() >= thresh) thresh_bit = true;
+    if (thresh != 0) {
+      const bool wrapped = wptr < rptr;
+      if (used() >= thresh) thresh_bit = true;
+      if (wrapped && used() < thresh) ++wrapped_under;
+      if (wrapped && used() == thresh) ++wrapped_at;
+    }
     return true;
   }
 };
@@ -134,9 +144,17 @@ class MeasRing {
     h.wait_cycles(kRecordWait);
     if (h.epoch_flags != flags + 1) fail_now("stimulus: two measurement epochs came together");
     // Records of one epoch are formed in ascending channel order
+    const unsigned under_before = model.wrapped_under;
+    const unsigned at_before = model.wrapped_at;
     for (unsigned c : {kChannelData, kChannelLegacy, kChannelJoint}) {
       if (model.record(lnt::kMeasRecordWords)) ++expected_by_channel[c];
     }
+
+    // The host sees the bit only at the end of the epoch, and used only grows
+    // within one. So a wrapped advance under THRESH counts only if the bit
+    // stays clear, and one at THRESH only if it is the last of the epoch.
+    if (model.wrapped_under != under_before && !model.thresh_bit) ++wrapped_under_epochs;
+    if (model.wrapped_at != at_before && model.used() == model.thresh) ++wrapped_at_epochs;
 
     const uint32_t wptr = h.wptr(0);
     const uint32_t ring_status = h.read(LNT_DMA_RING_STATUS(0));
@@ -182,6 +200,8 @@ class MeasRing {
   uint32_t host_rptr = 0;
   unsigned records = 0;
   unsigned split_records = 0;
+  unsigned wrapped_under_epochs = 0;
+  unsigned wrapped_at_epochs = 0;
   std::array<unsigned, kLoopChannels> read_by_channel{};
   std::array<unsigned, kLoopChannels> expected_by_channel{};
 
@@ -318,6 +338,27 @@ LNT_TEST(dma_rings, 9000000) {
   ring.epoch("eighth epoch after EN was set again, written from offset 0");
   ring.read_up_to(ring.model.wptr, kMeasSize);
   ring.write_rptr(ring.host_rptr);
+
+  // THRESH above one epoch, with the ring empty at 21. The ninth epoch ends at
+  // 42, the tenth wraps to 13 with 21 words used and must leave the bit clear,
+  // and the eleventh ends at 34 with exactly THRESH used.
+  h.write(LNT_DMA_RING_THRESH(0), kWrapThresh);
+  ring.model.thresh = kWrapThresh;
+  ring.epoch("ninth epoch with THRESH 42");
+  ring.read_up_to(ring.model.wptr, kMeasSize);
+  ring.write_rptr(ring.host_rptr);
+  ring.epoch("tenth epoch, wrapped under THRESH");
+  ring.epoch("eleventh epoch, wrapped and at THRESH");
+
+  // THRESH 0 again, so the records left unread to the end set no bit
+  h.write(LNT_DMA_RING_THRESH(0), 0);
+  ring.model.thresh = 0;
+  ring.read_up_to(ring.model.wptr, kMeasSize);
+  ring.write_rptr(ring.host_rptr);
+  // The replay matches the records just read at its next service. It must
+  // come before the stop, because latches past the last dump are optional
+  // once a channel is closed, and the symbols may already be in.
+  h.service();
   const std::array<unsigned, kLoopChannels> meas_read = ring.read_by_channel;
   for (unsigned c : {kChannelData, kChannelLegacy, kChannelJoint}) {
     if (meas_read[c] != ring.expected_by_channel[c]) {
@@ -362,6 +403,14 @@ LNT_TEST(dma_rings, 9000000) {
 
   // The stimulus reached every case it is meant for
   if (ring.split_records == 0) error("stimulus: no measurement record was split at the ring end");
+  if (ring.wrapped_under_epochs == 0) {
+    error("stimulus: no epoch ended wrapped below RPTR and under THRESH (%u advances, %u epochs)",
+          ring.model.wrapped_under, ring.wrapped_under_epochs);
+  }
+  if (ring.wrapped_at_epochs == 0) {
+    error("stimulus: no epoch ended wrapped below RPTR exactly at THRESH (%u advances, %u epochs)",
+          ring.model.wrapped_at, ring.wrapped_at_epochs);
+  }
   if (meas_page_splits == 0 || sym_page_splits == 0) {
     error("stimulus: no burst ended at the 4 KB boundary inside a ring (%u, %u)", meas_page_splits,
           sym_page_splits);
