@@ -1353,7 +1353,10 @@ Mutants are deliberate one-line faults in the RTL, used to check that the tests
 catch real bugs. Each is applied to a copy of the RTL under the build folder,
 never to the tree itself, and run against the test named for it. There are 30
 in all across the units, half of them in control logic, and six more rows
-bring every unit to three.
+bring every unit to three. One more row, M038, was added by hand: its fault
+(the wrapped threshold compare of a ring off by a whole ring, so a wrapped
+ring reads as past THRESH at any fill) passed every test until dma_rings
+checked a wrapped ring under THRESH.
 
 A script draws the lines with shuf from a fixed random source and picks each
 line's fault from a fixed list of operators (for example a comparison turned
@@ -1361,7 +1364,7 @@ around, an inverted condition, swapped ternary arms or a constant off by one).
 The rows go into one table in dv/mutants, which holds the old text, the new
 text, the kind (control or data) and the catching test. The table is committed
 before any run. A row leaves it only if the mutant does not build or its line
-is gone, and later draws only add rows.
+is gone, and rows are only ever added, by later draws or by hand.
 
 A mutant is killed when its test fails with an $error, a failed assertion or
 the watchdog. A build error or a time-out is reported and is not a kill. A
@@ -1369,7 +1372,8 @@ survivor gets a new test or is proved equivalent to the unchanged RTL, with the
 Yosys equivalence passes or in a proof harness of its own (make
 mutants-prove), and at most two others may be waived, each with its reason.
 
-The 36 rows are drawn for every unit, and every unit's share runs in CI.
+Of the 37 rows, 36 are drawn, three for every unit, and every unit's share
+runs in CI.
 M020 and M031 are proved equivalent by the Yosys equivalence passes. M010
 changes only the reset value of the start indices, and is proved equivalent in
 its readers' view by k-induction in a harness of its own
@@ -1418,7 +1422,7 @@ Runs
        combinational loop, undriven or multiply driven net
      - CI, now
    * - mutants
-     - All 36 rows of the mutant table, as above, each beside the run of its
+     - All 37 rows of the mutant table, as above, each beside the run of its
        test on the unchanged RTL in the same call
      - CI, now
    * - coverage
@@ -1493,8 +1497,12 @@ test are from the logs of make test runs of the same tests.
      - make sim-one TEST=loop_b1c_track
    * - M026, on loop_b1c_track, now on dma_rings
      - up to 4.09 (not run)
-     - 1.27
+     - 1.33
      - make mutants (row M026)
+   * - M038, on dma_rings (a new row)
+     - none
+     - 1.33
+     - make mutants (row M038)
    * - M035, on loop_b1c_track, now on dma_rings
      - up to 4.09 (not run)
      - 0.48
@@ -1542,11 +1550,13 @@ before the hold bound changed was stopped past 7.9 million cycles with the
 hold still on.
 
 M026, M027, M035 and M036 moved to dma_rings, which passes on the unchanged
-RTL in 1.27 million core cycles and kills all four. M027 fails at 71,803 core
-cycles on the AXI4 4 KB rule, M036 (the planner's compare of the boundary and
-ring-end lengths inverted) at 171,802 on the ring bound and the DMA checker,
-M035 at 480,000 cycles on the measurement checker, and M026 on the same
-checker's assertions over the whole run.
+RTL in 1.33 million core cycles and kills all four, and M038 runs on it too.
+M027 fails at 71,803 core cycles on the AXI4 4 KB rule, M036 (the planner's
+compare of the boundary and ring-end lengths inverted) at 171,802 on the ring
+bound and the DMA checker, M035 at 480,000 cycles on the measurement checker,
+and M026 on the same checker's assertions over the whole run. M038 fails at
+1,035,226 cycles, when the host finds MEAS_RING_THR set after an epoch that
+wrapped under THRESH, and runs to the end of the test like M026.
 
 epochs_change_queued and restart_in_flight were left at their length.
 epochs_change_queued writes EPOCHS at 12 successive epoch edges, one per edge,

@@ -16,8 +16,9 @@ HEADER = """\
 # named test must catch. The mutant run applies each row to a copy of the
 # source tree under build/mutants/ and never touches rtl/ itself.
 #
-# Rows are drawn by dv/mutants/draw.py and only appended. A row leaves the
-# table only when its line is gone from the RTL or the mutant does not build.
+# Rows are drawn by dv/mutants/draw.py, or added by hand for a fault that was
+# found to pass every test, and are only appended. A row leaves the table only
+# when its line is gone from the RTL or the mutant does not build.
 # The old and new columns hold the whole line without its indentation. The
 # waiver column is empty, or it gives the reason why a surviving mutant is
 # accepted. A waiver that starts with "Proved equivalent" names the formal
