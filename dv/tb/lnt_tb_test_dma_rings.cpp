@@ -12,7 +12,9 @@ namespace {
 constexpr uint64_t kMeasBase = 0x8000000F00ull;
 constexpr uint32_t kMeasSize = 50;
 constexpr uint32_t kMeasThresh = 28;
-// Above the 21 words of one epoch, so an epoch can wrap and stay under it
+// One epoch's 21 words, reached exactly without a wrap, and a value above
+// it, so an epoch can wrap and stay under it
+constexpr uint32_t kEpochThresh = 21;
 constexpr uint32_t kWrapThresh = 42;
 // Ring 1 crosses a 4 KB boundary at word 24 and is drained by the harness
 constexpr uint64_t kSymBase = 0x1234567F40ull;
@@ -55,9 +57,11 @@ struct RingModel {
   uint32_t accepted_words = 0;
   bool thresh_bit = false;
   bool full_bit = false;
-  // Advances that leave WPTR below RPTR under a nonzero THRESH, and exactly at it
+  // Advances under a nonzero THRESH that leave WPTR below RPTR, under and
+  // exactly at THRESH, and that reach it exactly without a wrap
   unsigned wrapped_under = 0;
   unsigned wrapped_at = 0;
+  unsigned plain_at = 0;
 
   uint32_t used() const { return (wptr + size - rptr) % size; }
   bool record(uint32_t words) {
@@ -74,6 +78,7 @@ struct RingModel {
       if (used() >= thresh) thresh_bit = true;
       if (wrapped && used() < thresh) ++wrapped_under;
       if (wrapped && used() == thresh) ++wrapped_at;
+      if (!wrapped && used() == thresh) ++plain_at;
     }
     return true;
   }
@@ -146,6 +151,7 @@ class MeasRing {
     // Records of one epoch are formed in ascending channel order
     const unsigned under_before = model.wrapped_under;
     const unsigned at_before = model.wrapped_at;
+    const unsigned plain_before = model.plain_at;
     for (unsigned c : {kChannelData, kChannelLegacy, kChannelJoint}) {
       if (model.record(lnt::kMeasRecordWords)) ++expected_by_channel[c];
     }
@@ -155,6 +161,7 @@ class MeasRing {
     // stays clear, and one at THRESH only if it is the last of the epoch.
     if (model.wrapped_under != under_before && !model.thresh_bit) ++wrapped_under_epochs;
     if (model.wrapped_at != at_before && model.used() == model.thresh) ++wrapped_at_epochs;
+    if (model.plain_at != plain_before && model.used() == model.thresh) ++plain_at_epochs;
 
     const uint32_t wptr = h.wptr(0);
     const uint32_t ring_status = h.read(LNT_DMA_RING_STATUS(0));
@@ -202,6 +209,7 @@ class MeasRing {
   unsigned split_records = 0;
   unsigned wrapped_under_epochs = 0;
   unsigned wrapped_at_epochs = 0;
+  unsigned plain_at_epochs = 0;
   std::array<unsigned, kLoopChannels> read_by_channel{};
   std::array<unsigned, kLoopChannels> expected_by_channel{};
 
@@ -339,14 +347,17 @@ LNT_TEST(dma_rings, 9000000) {
   ring.read_up_to(ring.model.wptr, kMeasSize);
   ring.write_rptr(ring.host_rptr);
 
-  // THRESH above one epoch, with the ring empty at 21. The ninth epoch ends at
-  // 42, the tenth wraps to 13 with 21 words used and must leave the bit clear,
-  // and the eleventh ends at 34 with exactly THRESH used.
-  h.write(LNT_DMA_RING_THRESH(0), kWrapThresh);
-  ring.model.thresh = kWrapThresh;
-  ring.epoch("ninth epoch with THRESH 42");
+  // With the ring empty at 21, the ninth epoch ends at 42 with exactly THRESH
+  // 21 used. Then THRESH goes above one epoch: the tenth wraps to 13 with 21
+  // words used and must leave the bit clear, and the eleventh ends at 34 with
+  // exactly THRESH 42 used.
+  h.write(LNT_DMA_RING_THRESH(0), kEpochThresh);
+  ring.model.thresh = kEpochThresh;
+  ring.epoch("ninth epoch, at THRESH 21 without a wrap");
   ring.read_up_to(ring.model.wptr, kMeasSize);
   ring.write_rptr(ring.host_rptr);
+  h.write(LNT_DMA_RING_THRESH(0), kWrapThresh);
+  ring.model.thresh = kWrapThresh;
   ring.epoch("tenth epoch, wrapped under THRESH");
   ring.epoch("eleventh epoch, wrapped and at THRESH");
 
@@ -411,6 +422,10 @@ LNT_TEST(dma_rings, 9000000) {
     error("stimulus: no epoch ended wrapped below RPTR exactly at THRESH (%u advances, %u epochs)",
           ring.model.wrapped_at, ring.wrapped_at_epochs);
   }
+  if (ring.plain_at_epochs == 0) {
+    error("stimulus: no epoch ended exactly at THRESH without a wrap (%u advances, %u epochs)",
+          ring.model.plain_at, ring.plain_at_epochs);
+  }
   if (meas_page_splits == 0 || sym_page_splits == 0) {
     error("stimulus: no burst ended at the 4 KB boundary inside a ring (%u, %u)", meas_page_splits,
           sym_page_splits);
@@ -424,6 +439,8 @@ LNT_TEST(dma_rings, 9000000) {
        "4 KB %u and %u, at the ring end %u and %u",
        ring.records, ring.split_records, dumps, meas_page_splits, sym_page_splits, meas_ring_end,
        sym_ring_end);
+  note("ring 0 THRESH: epochs ending wrapped under it %u, wrapped at it %u, at it without a wrap %u",
+       ring.wrapped_under_epochs, ring.wrapped_at_epochs, ring.plain_at_epochs);
 }
 
 }  // namespace lnt_tb
