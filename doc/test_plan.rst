@@ -617,12 +617,13 @@ elsewhere every symbol edge falls on a dump.
        the host compares WPTR, MEAS_RING_FULL, FULL and MEAS_RING_THR with a
        model of the free space: a record that exactly fills the ring, an
        epoch with no room and no WPTR advance, RPTR freeing part of the ring,
-       THRESH 0, and EN set again restarting at offset 0. Then THRESH is set
-       to 42, above the 21 words of one epoch. An epoch whose records carry
-       WPTR past the ring end to below RPTR, with fewer than THRESH words
-       used, must leave MEAS_RING_THR clear, and the next one, which ends in
-       the same way with exactly THRESH words used, must set it. The test
-       fails if the ring model did not see both cases
+       THRESH 0, and EN set again restarting at offset 0. Then an epoch
+       that ends exactly at THRESH 21 without a wrap must set MEAS_RING_THR.
+       With THRESH at 42, above the 21 words of one epoch, an epoch whose
+       records carry WPTR past the ring end to below RPTR, with fewer than
+       THRESH words used, must leave the bit clear, and the next one, which
+       leaves WPTR below RPTR with exactly THRESH words used, must set it.
+       The test fails if the ring model did not see all three cases
 
 Corner cases
 ------------
@@ -1555,7 +1556,7 @@ M027 fails at 71,803 core cycles on the AXI4 4 KB rule, M036 (the planner's
 compare of the boundary and ring-end lengths inverted) at 171,802 on the ring
 bound and the DMA checker, M035 at 480,000 cycles on the measurement checker,
 and M026 on the same checker's assertions over the whole run. M038 fails at
-1,035,226 cycles, when the host finds MEAS_RING_THR set after an epoch that
+1,035,228 cycles, when the host finds MEAS_RING_THR set after an epoch that
 wrapped under THRESH, and runs to the end of the test like M026.
 
 epochs_change_queued and restart_in_flight were left at their length.

@@ -141,9 +141,9 @@ rows name the tests that ran again on 7a629fd.
 | joint mode at both ends of the Doppler range: two mode 5 channels at +49.9 kHz and -49.9 kHz apparent B1C Doppler (B1I at 49.45 kHz) moving outward at 300 Hz/s, commit 7a629fd, seeds 1 and 2. joint_doppler_ends_coherent starts them from joint_coherent_fast's small errors and takes both through PULL_IN, PLL_LOCK, SC_ENABLE and AMBIGUITY to COHERENT, and holds it 10 epochs: every dump and measurement record bit-exact, the combined delay within 0.0097 T_s of the signal's code delay, the carrier within 2.09 Hz of a noise-free run of the loop equations, every loss counter, LATE_UPDATE and STALE_DROP 0 (6.93 and 6.52 million core cycles). joint_doppler_ends starts them 40 Hz and 0.1 tick off and tracks 60 epochs in PULL_IN, every record bit-exact, the last records within the derived 12.1 Hz bound (-2.30 and 1.61 Hz at seed 1, -3.56 and 4.49 Hz at seed 2; 24.3 million core cycles) | `make test-long` |
 | error paths and races: FIFO_OVERFLOW with its status, interrupt, record flag and recovery (fifo_overflow); counter clears and write-one-to-clear swept over the round (counter_race); CHIP_UNDERRUN on the code memory's own bench; code words written beside running replicas (code_write_live); a B1C data symbol that ends between the last dump and a stop (b1c_symbol_stop) | `make test`, `make test-long` |
 | acquisition: every result of acq_unit bit-exact to the model and within 0.3 tick and 250 Hz of the truth. acq_time on commit 7a629fd measures 256,128 core cycles per B1I bin and 2,560,408 per B1C bin after a capture of 1,638,391, so a plus or minus 50 kHz search of 201 bins takes 0.133 s for B1I and 1.29 s for B1C at 400 MHz. At the top level host searches (acq_host), a search beside 24 joint channels (acq_load), the bin times (acq_time) and search, handoff and lock from ACQUIRE (acq_acquire_lock) | `make test`, `make test-long` |
-| boundary: every register against the specification's tables (regs_map), the ten live NCO values of three channels each from one sample whatever other channel's snapshot comes between (nco_snapshot_channels), a detection that waits for TRACK_EN not handed off while its channel is in manual operation and handed off after AUTO (manual_waiting_handoff, 4.3 million core cycles), every interrupt source (irq_sources), rings that wrap and split, with THRESH met and not met on a ring that has wrapped (dma_rings), both resets with channels tracking (reset_smp_tracking, reset_core_tracking), the worst host code-SRAM access 24 cycles against the 64-cycle limit (host_wait, commit 7a629fd) | `make test` |
+| boundary: every register against the specification's tables (regs_map), the ten live NCO values of three channels each from one sample whatever other channel's snapshot comes between (nco_snapshot_channels), a detection that waits for TRACK_EN not handed off while its channel is in manual operation and handed off after AUTO (manual_waiting_handoff, 4.3 million core cycles), every interrupt source (irq_sources), rings that wrap and split, with THRESH reached exactly with and without a wrap and not reached on a ring that has wrapped (dma_rings), both resets with channels tracking (reset_smp_tracking, reset_core_tracking), the worst host code-SRAM access 24 cycles against the 64-cycle limit (host_wait, commit 7a629fd) | `make test` |
 | formal: the slot scheduler's start write proved without a depth bound by PDR, and its delivery (once per channel per sample, the start sample, the record generation) by k-induction with six strengthening invariants, each asserted; both in CI (65 s and 21 s in the CI run of commit 7a629fd) | `make formal` |
-| 37 mutant rows, all in CI: three drawn for every unit, and M038, added by hand for a fault in the ring threshold's wrapped compare that passed every test until dma_rings checked a wrapped ring under THRESH (killed at core cycle 1,035,226 of dma_rings, commit 53252cf). M020 and M031 proved equivalent with the Yosys equivalence passes and M010 by k-induction in its own harness (commit 7a629fd), so no row is waived without a proof. A top-level test ends at its 30th error, and M036 is killed at core cycle 171,802 of dma_rings (the CI run of commit 7a629fd) | `make mutants`, `make mutants-prove` |
+| 37 mutant rows, all in CI: three drawn for every unit, and M038, added by hand for a fault in the ring threshold's wrapped compare that passed every test until dma_rings checked a wrapped ring under THRESH (killed at core cycle 1,035,228 of dma_rings, commit d2058d5). M020 and M031 proved equivalent with the Yosys equivalence passes and M010 by k-induction in its own harness (commit 7a629fd), so no row is waived without a proof. A top-level test ends at its 30th error, and M036 is killed at core cycle 171,802 of dma_rings (the CI run of commit 7a629fd) | `make mutants`, `make mutants-prove` |
 | line and branch coverage per unit, on commit 7a629fd over every run of make test and the unit benches (56 runs; 55 passed and pullin_unit fails as listed): every unit at 97.3% to 100% of lines and branches with the excluded points left out (lnt_smp_in 100/98.8, lnt_regs 98.2/97.3, lnt_nco 99.3/99.6, lnt_code_mem 100/97.3, lnt_corr 100/100, lnt_dump 100/99.2, lnt_disc 99.5/100, lnt_loop 99.8/97.9, lnt_chan_seq 99.1/98.4, lnt_meas 100/100, lnt_dma 100/100, lnt_acq 100/98.6); every unhit line and branch (256) has a reason in `dv/cov/exclusions.txt`. 124 of 152 cover points hit, 26 unhit with a reason and 2 without one (listed below), so the target fails | `make coverage` |
 | full-size synthesis at the ASAP7 slow corner, commit 7b7c712 (the same netlist at 2 and 4 threads): 905,212 cells (224,243 registers, 38 fakeram7_2048x39, 65 fakeregfile_128x64), 278,562 um2 (standard cells 133,229 um2); clk_core meets 400 MHz at ideal clocks with 78.5 ps to spare (no failing endpoint, 2 endpoints under the 100 ps margin, listed below), and the layout estimate meets the 2,300 ps build period with 69.2 ps to spare; clk_smp meets with 2,320 ps to spare; every clock-crossing group of lnt_smp_in is under its bound of one core period, 2,500 ps (worst FIFO words 260.0 ps, link state 166.4, write pointer 150.0, fired toggle 144.6); the NCO lanes' read-known flag has 1,235.9 ps of slack; the summary counts no array of over 4,096 bits in flops (it does not see the partial-sum FIFOs, listed below); built for 2,300 ps and timed against the 2,500 ps SDC. `make synth` fails on a run whose worst core slack, failing endpoint count or layout estimate is worse than these | `make synth` |
 | layout of five units of commit 7b7c712 at 400 MHz and 40 MHz: every net routed, 0 DRC violations, no negative setup or hold slack at WC or BC, each routed netlist proved equivalent to its RTL; worst clk_core setup WC 16.3 ps (lnt_meas, listed below; the other units 267.4 ps or more), hold BC 1.1 ps (lnt_dma), clk_smp setup WC 2,328.5 ps (lnt_smp_in). After route at WC the ten clock-crossing groups of lnt_smp_in are under their bound of 2,500 ps (worst FIFO words 270.4 ps, read pointer 157.5, link state 152.8, write pointer 147.1, fired toggle 136.7) | `make pnr` |
@@ -169,6 +169,7 @@ rows name the tests that ran again on 7a629fd.
 | acq_reacq_all does not check that no channel is handed off twice or that the queue ends empty, and a channel that fails its pull-in could fail it for a reason outside R15 | acq_reacq_all_queue checks both, with the engine off so that channel requests fill the queue; it passed (109.3 million core cycles on commit 7b7c712), and acq_reacq_all is kept beside it |
 | The lock profile of the joint tests (a 30 Hz third-order PLL) loses carrier lock 68 to 100 epochs after the start under 300 Hz/s at plus or minus 49.9 kHz in the floating-point model, in modes 5 and 1 (model test test_doppler_ramp, listed: 3, 0, 2 and 0 of 50 starts hold 300 epochs in the CI run of commit 7a629fd). joint_doppler_ends_coherent ends after 16 epochs, before that | the pull-in profile leaves the acceleration state at zero, and the ramp rings the lock PLL, whose poles are damped by about 0.2, to about 0.13 cycle of phase error; at 100 Hz/s or with a 40 Hz lock PLL 50 of 50 hold. A profile choice, not traced on the RTL |
 | Between epochs 15 and 35 of the 60-epoch Doppler-end runs, with PLL_LOCKED clearing now and then, the records sat 4 to 15 Hz to the side the ramp pulls away from (14.7 Hz at epoch 27 of joint_doppler_ends, seed 2, commit cb29538 with the RTL of 3b5c75f), above the 12.1 Hz bound that the last record must meet | not traced; a seed whose last record fell in such a stretch would fail |
+| A fault in lnt_dma_ring that takes the wrap select of the threshold compare from bit 23 of WPTR - RPTR instead of its sign bit passes every test; it was found by trying twelve one-line faults on the threshold lines against dma_rings, irq_sources and dma_ring_full, and dma_rings kills the other eleven | the fault changes the event only where WPTR and RPTR lie 2^23 words or more apart, so only in a ring of over 8 million words after as many words were written, which no simulation run reaches. No bound checker or proof compares the threshold event with the specification's rule at the full pointer width |
 | CHIP_UNDERRUN is not raised at the top level | the refill of the prefetch buffers has the SRAM port first, so no event at the ports causes an underrun, and the code memory's own bench raises it |
 | B1C data symbol records do not appear in full_load | the specification forms them in mode 4 only, and full_load runs every channel in joint mode |
 | psum_loss reaches the partial-sum loss path only by holding lnt_dump's outputs from the testbench | the dump queue drops integrations rather than hold lnt_dump back, and the record path drops records rather than hold the queue, so no port stall reaches the FIFOs |
