@@ -1447,8 +1447,8 @@ CI length
 
 CI makes ``mutants test lint elab formal`` in one call, so the mutant rows,
 the tests, the Verilator builds and the proofs share one job graph. On two
-cores the call is bound by its CPU time, about 12,000 core-seconds, and on
-eight by its longest runs, so no run should be longer than its checks need.
+cores the call is bound by its CPU time (a clean-clone run of commit c8fa32a
+held to two cores took 4,489 s), and on eight by its longest runs, so no run should be longer than its checks need.
 The testbench prints the core cycles of a top-level run at its end, and the
 simulator takes about 40 to 50 seconds for a million of them. A
 mutant row runs its test on a mutated copy of the RTL and usually takes as

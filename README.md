@@ -122,7 +122,7 @@ rows name the tests that ran again on 7a629fd.
 | result | make target |
 |---|---|
 | 9 model self-tests, 49 top-level tests (36 of them in the simulator only) and 7 unit testbenches (acq_unit in Verilator only). In the clean-clone CI run of commit 7a629fd below: 81 passed, 3 known (pullin_unit in both simulators and the model test test_doppler_ramp) and 0 failed | `make test` |
-| CI: a clean-clone run of `.ci/run` of commit 7a629fd, with HOME empty, on the 8-core machine with nothing else running, took 1,703 s (28.4 minutes) and passed: lint, elaboration, both formal proofs (65 s and 21 s), make test 81 passed and 3 known, mutants 36 of 36 (M010, M020 and M031 proved). On commit 7b7c712 a run made at a load average of about 24 failed only on acq_load's 600 s limit (acq_load alone passed in 311 s). The last run held to two cores, on commit 63337b9 (or 2fa34db, the tip of the branch it merges, with the same RTL and CI set), took 5,997 s | `.ci/run` |
+| CI: a clean-clone run of `.ci/run` of commit 7a629fd, with HOME empty, on the 8-core machine with nothing else running, took 1,703 s (28.4 minutes) and passed: lint, elaboration, both formal proofs (65 s and 21 s), make test 81 passed and 3 known, mutants 36 of 36 (M010, M020 and M031 proved). On commit 7b7c712 a run made at a load average of about 24 failed only on acq_load's 600 s limit (acq_load alone passed in 311 s). A clean-clone run of commit c8fa32a held to two cores of the same machine (HOME empty, nothing else running) passed in 4,489 s (74.8 minutes), against the limit of 100 minutes: make test 81 passed and 3 known, mutants 37 of 37 (M010, M020 and M031 proved), both proofs (25 s and 15 s). The landing differs from c8fa32a in documents only | `.ci/run` |
 | the 27 long tests, in the simulator on commit 7b7c712 at seed 1 (2 hours 35 minutes on the 8-core machine, shared with synthesis, layout and CI): 26 passed and late_update failed as listed. Core cycles in millions: acq_reacq_all 117.0, acq_reacq_all_queue 109.3, joint_fallback 92.5, acq_reacq 84.9, joint_b1i_loss 64.9, joint_bpsk_bit_sync 60.4, joint_b1i_legacy 58.8, zero_doppler_loop 54.7, joint_coherent 44.5, acq_acquire_lock 43.1, loop_stall 36.5, joint_b1c_data_wrap 36.4, loop_b1c_lock 35.3, joint_bpsk_like 28.9, joint_coherent_ci 24.5, b1i_doppler_ends 24.3, joint_doppler_ends 24.3, acq_time 15.0, b1c_symbol_stop 14.9, full_load 11.3, acq_edge_bins 8.6, corr_smp_formats 7.9, joint_doppler_ends_coherent 6.9, psum_loss 6.8, spacing_track 5.2, late_update 4.8, code_write_live 3.1. Eight of them passed again on 7a629fd on the same cycles (zero_doppler_loop, joint_coherent, joint_coherent_ci, b1i_doppler_ends, joint_doppler_ends, acq_time, full_load, joint_doppler_ends_coherent) | `make test-long` |
 | targets 1 and 2: full_load runs 24 joint-mode channels in closed loop, beside a 201-bin B1C search, with the AXI4 write channels stalled for random spans of 1 to 800 cycles. The channels are all in a subcarrier state (SC_ENABLE or later) before the measured 20.25 ms window and all in COHERENT by its end. Every loss and overflow counter reads 0, LATE_UPDATE too, and 648 dump, 624 measurement and 24 B1I symbol records match the model bit for bit. The record FIFO peaked at 260 of its 1,024 words in the window (DMA_FIFO_PEAK), the peak of this stimulus, not the worst burst of review case R20 (commit 7a629fd) | `make full-load`, `make test-long` |
 | the same at CI length: full_load_ci measures a 2.25 ms window with all 24 channels in SC_ENABLE or AMBIGUITY, every counter 0 and every record bit-exact; recfifo_peak checks the peak register (492 words with both write channels held, held through the drain, 0 after a write on an empty FIFO; the CI run of commit 7a629fd) | `make test` |
@@ -173,7 +173,6 @@ rows name the tests that ran again on 7a629fd.
 | CHIP_UNDERRUN is not raised at the top level | the refill of the prefetch buffers has the SRAM port first, so no event at the ports causes an underrun, and the code memory's own bench raises it |
 | B1C data symbol records do not appear in full_load | the specification forms them in mode 4 only, and full_load runs every channel in joint mode |
 | psum_loss reaches the partial-sum loss path only by holding lnt_dump's outputs from the testbench | the dump queue drops integrations rather than hold lnt_dump back, and the record path drops records rather than hold the queue, so no port stall reaches the FIFOs |
-| The CI time limit on two cores (100 minutes) was not measured on commit 7b7c712 or 7a629fd. The clean-clone run of 7a629fd on 8 cores took 28.4 minutes, and the last 2-core run, on commit 63337b9, took 100.0 minutes, so the present tree may be over the limit on two cores | on two cores the call is bound by its CPU time, and since 63337b9 CI has gained the delivery proof, lengths_all_modes, test_lock_model, manual_waiting_handoff (4.3 million core cycles, about 190 CPU-seconds) and nco_snapshot_channels (0.3 million, in both simulators). The longest single runs are epochs_change_queued (8.6 million core cycles), restart_in_flight (8.1 million), M015 (7.6 million) and psum_loss (6.8 million) |
 | The clock-crossing check of synthesis and layout bounds each crossing path's delay (one core period), not the setup and hold window of a synchronizer's first flop, the time a metastable first flop takes to resolve or the clock skew within each domain, and nothing in the layout keeps a synchronizer's flops together | these are taken to fit in the period that the bound leaves spare of the two flops of margin that the link state has over the write pointer and the fired toggle. ASAP7 has no synchronizer cell, so the chains are ordinary flops, and no resolution time was computed for them |
 | The dump record's N of an integration that runs on after a lost partial sum counts from the epoch of its first partial sum to its closing epoch, where the specification counts the epochs whose first half arrived | the two differ only when an integration loses its closing partial sum and a first half as well; found by reading lnt_dump_sum, not traced in a test |
 | Detection at 35 dB-Hz from one 4 ms snapshot is not reliable, so acq_unit asserts detection at 45 dB-Hz and checks 35 dB-Hz bit for bit only; a LOOP_F_TICK change during a search and a cancel in the last cycles of a replay are not covered | the peak and the second peak are about equal at 35 dB-Hz in the model |
